@@ -37,7 +37,7 @@ ci: results-reset
 	@$(MAKE) --no-print-directory -k checks || echo "FAIL make-checks" >>build/results.txt
 	@scripts/summary.sh
 
-checks: lint test elab mutants
+checks: lint test elab coverage formal mutants
 
 results-reset:
 	@mkdir -p build && rm -f build/results.txt
@@ -80,9 +80,12 @@ include dv/cut/cut.mk
 include dv/cut/topup.mk
 include dv/mutants.mk
 include dv/icarus/icarus.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 # Synthesis and timing of the large build, outside CI
 include syn/syn.mk
+include syn/pnr.mk
 
 galois-check:
 	@$(CHECK) galois-check $(PYTHON) scripts/galois_check.py

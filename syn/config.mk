@@ -1,15 +1,28 @@
-# Rancocas-LBIST large build on ASAP7
+# Rancocas-LBIST on ASAP7
 
 RLB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# Select the build
+# large is the shipped large build, which make synth times. small is the shipped
+# small build. large_256 is the large build at 256 chains for layout: the same
+# 16 channels, 64-stage ring and PRPG, 64-bit MISR, 32 groups and history, with
+# one mask-table macro instead of four.
+RLB_BUILD ?= large
+RLB_PARAM_FILE_large := rtl/rlb_large.f
+RLB_PARAM_FILE_large_256 := rtl/rlb_large.f
+RLB_PARAM_FILE_small := rtl/rlb_small.f
+RLB_OVERRIDES_large_256 := NUM_CHAINS 256
+RLB_PARAMS := $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(file < $(RLB_ROOT)/$(RLB_PARAM_FILE_$(RLB_BUILD))))))
+
 export PLATFORM = asap7
 export DESIGN_NAME = rlb_top
-export DESIGN_NICKNAME = rlb_large
+export DESIGN_NICKNAME = rlb_$(RLB_BUILD)
 
-# Read the sources and the large-build parameters from the file lists
+# Read the sources and the build's parameters from the file lists
+# A later override of a parameter takes precedence over the file list's value.
 export VERILOG_FILES = $(addprefix $(RLB_ROOT)/,$(filter %.sv,$(file < $(RLB_ROOT)/rtl/rlb_files.f)))
 export VERILOG_INCLUDE_DIRS = $(RLB_ROOT)/rtl
-export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(file < $(RLB_ROOT)/rtl/rlb_large.f))))
+export VERILOG_TOP_PARAMS = $(RLB_PARAMS) $(RLB_OVERRIDES_$(RLB_BUILD))
 export SDC_FILE = $(RLB_ROOT)/syn/constraint.sdc
 
 # Synthesis
@@ -20,9 +33,13 @@ export SYNTH_ARGS = -noabc
 # The flow black-boxes every cell of ADDITIONAL_LIBS, so the macros come from
 # the platform's LEF and Liberty and never from a behavioural model. The adder
 # map is left empty, so adders map to simple gates rather than the platform's
-# full-adder cells.
+# full-adder cells. The small build's mask table is flops.
+ifneq ($(RLB_BUILD),small)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+endif
 export ADDER_MAP_FILE :=
 
 # Corners
@@ -31,8 +48,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan for a layout run
+# Floorplan and placement
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+
+# Repair hold with a margin for the difference between the estimated and the
+# routed clock tree
+export HOLD_SLACK_MARGIN = 20

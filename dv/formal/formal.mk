@@ -1,0 +1,23 @@
+# SymbiYosys proofs at small sizes
+
+FORMAL_DIR := dv/formal
+FORMAL_BUILD ?= build/formal
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 1500
+SBY ?= sby
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+# Run every proof side by side; an empty set of proofs is a failure
+formal:
+	@if [ -z "$(FORMAL_PROOFS)" ]; then \
+	  echo "FAIL formal-none" >>build/results.txt; echo "[formal] no proofs found"; exit 0; fi
+	@echo $(FORMAL_PROOFS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'out=$$($(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-{}); echo "$$out"'
+
+# A proof passes only when sby ends with PASS; UNKNOWN, FAIL, ERROR and a time-out fail
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@$(CHECK) formal-$* timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* $(FORMAL_DIR)/$*.sby
+	@grep -h "summary: engine\|DONE (" $(FORMAL_BUILD)/$*/logfile.txt 2>/dev/null | sed 's/^/  /' || true

@@ -1,0 +1,25 @@
+# Layout of the small build and the large build at 256 chains, outside CI
+
+PNR_DIR := build/pnr
+PNR_BUILDS := small large_256
+PNR_VARIANT := pnr
+PNR_CORES ?= $(shell nproc)
+PNR_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+  FLOW_VARIANT=$(PNR_VARIANT) NUM_CORES=$(PNR_CORES) RLB_BUILD=$*
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS))
+
+pnr: $(addprefix pnr-,$(PNR_BUILDS))
+
+# Run the stock flow to the final layout, then check its reports
+$(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
+	@echo "[pnr] $* with the stock flow on $(PNR_CORES) cores, log in $(PNR_DIR)/$*.log"
+	@rm -rf $(foreach stage,results logs reports objects,$(PNR_DIR)/$(stage)/asap7/rlb_$*/$(PNR_VARIANT))
+	@mkdir -p $(PNR_DIR)
+	@start=$$(date +%s); \
+	if ! timeout 10800 $(PNR_FLOW) finish >$(PNR_DIR)/$*.log 2>&1; then \
+	  tail -n 20 $(PNR_DIR)/$*.log; echo "[pnr] FAIL $* in the flow"; exit 1; \
+	fi; \
+	echo "[pnr] $* flow took $$(($$(date +%s) - start)) s"
+	@$(PYTHON) scripts/pnr_check.py $(PNR_DIR) rlb_$* $(PNR_VARIANT)
