@@ -48,8 +48,9 @@ Weaknesses
        can keep 1,024 chains 256 shifts apart. Those corners are not checked.
    * - APB access across a reset
      - An access whose setup cycle falls in reset is never completed. The
-       specification requires the APB master to be reset with ``rst_n``; no
-       test covers a master that is not.
+       specification requires the APB master to be reset with ``rst_n``.
+       ``top`` reset_det and reset_traffic drive whole transfers inside a
+       reset, and no test covers a transfer that crosses the end of one.
    * - Four-state masking check
      - Icarus Verilog cannot compile interface ports, so ``icarus-test`` runs on
        the design as Yosys elaborates it (proc and flatten only), not on the
@@ -57,8 +58,6 @@ Weaknesses
    * - Deterministic linear map check
      - ``galois`` takes the deterministic map from builds with LONGEST_CHAIN 12
        (small) and 8 (large), not from the full shift lengths.
-   * - Reset during a deterministic session
-     - Not tested.
    * - Mutants m05 and m06
      - Waived, not proved. The shadow configuration (m05) is an output of the
        register file, so a unit-level equivalence proof fails by construction,
@@ -78,11 +77,22 @@ Weaknesses
    * - Zero-guard check in the pattern-generator testbench
      - It checks that the guard fires in a zero-seed session and never
        otherwise, but not the cycle of the pulse.
-   * - History snapshot that meets an abort
-     - The specification writes a snapshot due in cycle *Q* + 1 and drops one
-       due in *Q* + 2. The testbench does not predict ``HIST_COUNT`` or
-       ``HIST_FULL`` around an abort, and ``top`` hist_abort_edge accepts
-       either count and checks only the written value.
+   * - Mask-table write that meets a reset
+     - A reset whose first cycle is a wait state after the decision cycle of a
+       mask-table write drops the write, and the entry keeps its old value.
+       The specification lets every write take effect at the end of its
+       decision cycle, but the compactor writes the RAM word back three cycles
+       later (design document, Mask-table port). ``top`` reset_mask_wait fails
+       on it and is marked ``known``.
+   * - Testbench wait helper
+     - ``wait_until`` returns in the cycle after the one it is given, because
+       it reads the cycle count before the count's update at the same edge.
+       Requests are placed through the APB master's decision cycle and the
+       safety-manager schedule, which are exact.
+   * - ``sm_start`` high across the end of a reset
+     - The specification does not say whether an ``sm_start`` that is high in
+       the last reset cycle and in the cycle after it is a request. No test
+       drives it.
    * - Reference model
      - One global instance, so a testbench cannot run two models at once. The
        model does not cover abort, APB or interrupt behaviour; the top-level

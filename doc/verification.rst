@@ -45,9 +45,13 @@ from the RTL.
      - deliberate one-line RTL faults, each caught by a named test
      - ``make mutants``
 
+The top-level tests also reset the block in mid-session and in mid-access with
+requests that the reset must ignore, and place aborts and second starts in the
+cycles around a snapshot and at both ends of the busy window.
+
 The top-level test list is ``dv/tests/cases/top_tests.list``. A line marked
-``known`` is a listed known issue whose failure does not fail CI; the list has
-none at present.
+``known`` is a listed known issue whose failure does not fail CI. The only one
+at present is ``reset_mask_wait``.
 
 Mutation testing
 ----------------

@@ -4,7 +4,6 @@
     function void hist_reset();
       foreach (hist_known[h]) hist_known[h] = 0;
       hist_count = 0;
-      hist_uncertain = 0;
       hist_model_count = 0;
       hist_event_cycle.delete();
       hist_event_entry.delete();
@@ -19,7 +18,6 @@
                        hist_event_cycle[0]));
       end
       hist_count = 0;
-      hist_uncertain = 0;
       hist_model_count = 0;
       exp_flags[ST_HIST_FULL] = 0;
       rlb_model_hist_clear();
@@ -31,11 +29,8 @@
       if (count == hist_model_count) return;
       hist_model_count = count;
 
-      // Snapshots after an abort are not specified
-      if (sess_aborted) begin
-        hist_uncertain = 1;
-        return;
-      end
+      // Drop a snapshot of a pulse from the abort's arbitration on, because it falls after Q + 1
+      if (sess_aborted) return;
       hist_event_cycle.push_back(c + longint'(unload_latency));
       hist_event_entry.push_back(count - 1);
       hist_event_value.push_back(64'(rlb_model_hist_entry(count - 1)));
@@ -62,13 +57,13 @@
       return events;
     endfunction
 
-    // Drop snapshots that fall from the abort's arbitration cycle on
-    function void hist_abort();
-      if (hist_event_cycle.size() == 0) return;
-      note($sformatf("snapshot for cycle %0d meets the abort, history count not predicted",
-                     hist_event_cycle[0]));
-      hist_uncertain = 1;
-      hist_event_cycle.delete();
-      hist_event_entry.delete();
-      hist_event_value.delete();
+    // Keep the snapshot due in Q + 1 and drop the later ones, in the abort's arbitration cycle
+    function void hist_abort(longint q);
+      while (hist_event_cycle.size() > 0 && hist_event_cycle[$] > q + 1) begin
+        note($sformatf("snapshot %0d due in cycle %0d falls after Q + 1 and is dropped",
+                       hist_event_entry[$], hist_event_cycle[$]));
+        void'(hist_event_cycle.pop_back());
+        void'(hist_event_entry.pop_back());
+        void'(hist_event_value.pop_back());
+      end
     endfunction

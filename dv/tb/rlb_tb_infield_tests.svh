@@ -58,11 +58,11 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
     read(ADDR_STATUS, status);
     note($sformatf("%s: HIST_COUNT %0d, STATUS 0x%03h, model count %0d", what, count, status,
                    expected));
-    if (!hist_uncertain && count != 32'(expected)) begin
+    if (count != 32'(expected)) begin
       fail($sformatf("%s: HIST_COUNT %0d, expected %0d for P = %0d", what, count, expected,
                      patterns));
     end
-    if (!hist_uncertain && status[ST_HIST_FULL] != (expected == HIST_ENTRIES)) begin
+    if (status[ST_HIST_FULL] != (expected == HIST_ENTRIES)) begin
       fail($sformatf("%s: STATUS.HIST_FULL %0d with %0d snapshots", what, status[ST_HIST_FULL],
                      expected));
     end
@@ -459,39 +459,6 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
     end
     locked_traffic();
   endtask
-  // Aborts whose arbitration meets a snapshot write. The specification leaves open whether
-  // that snapshot is taken, so either count passes, and a written entry must hold the snapshot.
-  task test_hist_abort_edge();
-    session_cfg_t cfg = default_cfg();
-    cfg.pattern_count = 4;
-    for (int delta = -3; delta <= 2; delta++) begin
-      longint request;
-      longint abort_cycle;
-      bit [31:0] count;
-      bit [63:0] value;
-      bit slverr;
-      bit [63:0] snapshot;
-      program_cfg(cfg);
-      program_history(0, 1);
-      start_apb(request);
-      wait_until(sess_r + 3);
-      abort_cycle = snapshot_cycle(1) + longint'(delta);
-      apb_write(ADDR_CTRL, 32'h2, 4'hF, abort_cycle, slverr);
-      wait_until(abort_cycle + 8);
-      snapshot = 64'(rlb_model_hist_entry(1)) & width_mask(build.misr_width);
-      read(ADDR_HIST_COUNT, count);
-      read_entry(0, value);
-      read_entry(1, value);
-      note($sformatf("abort at snapshot cycle + (%0d): HIST_COUNT %0d", delta, count));
-      if (count != 1 && count != 2) fail($sformatf("HIST_COUNT %0d after an abort at %0d", count, delta));
-      if (delta >= 0 && count != 2) fail("a snapshot written before the abort's arbitration was lost");
-      if (count == 2 && rlb_model_hist_count() == 2 && value != snapshot) begin
-        fail($sformatf("entry 1 after an abort at %0d is 0x%016h, snapshot 0x%016h", delta, value,
-                       snapshot));
-      end
-    end
-  endtask
-
   // A safety manager that requests in cycle E - 1 of a running session skips that session's done
   task test_sm_result_edge();
     session_cfg_t cfg = default_cfg();
@@ -547,6 +514,7 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
   endtask
 
   `include "rlb_tb_header_test.svh"
+  `include "rlb_tb_gap_tests.svh"
 
   virtual task run_more(string test, output bit found);
     super.run_more(test, found);
@@ -560,6 +528,10 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
       "hist_abort_edge": test_hist_abort_edge();
       "corner": test_corner();
       "header": test_header();
+      "reset_det": test_reset_det();
+      "busy_start": test_busy_start();
+      "reset_traffic": test_reset_traffic();
+      "reset_mask_wait": test_reset_mask_wait();
       default: found = 0;
     endcase
   endtask

@@ -142,6 +142,10 @@ package rlb_tb_pkg;
     bit sm_abort_at[longint];
     bit reset_at[longint];
 
+    // APB writes driven in reset, by the cycle of their setup phase
+    bit [15:0] reset_write_addr[longint];
+    bit [31:0] reset_write_data[longint];
+
     // Register mirror
     bit [31:0] staging[64];
     bit [63:0] seeds[16];
@@ -215,7 +219,6 @@ package rlb_tb_pkg;
     bit [63:0] hist_words[HIST_ENTRIES];
     bit hist_known[HIST_ENTRIES];
     int hist_count;
-    bit hist_uncertain;
     int hist_model_count;
     longint hist_event_cycle[$];
     int hist_event_entry[$];
@@ -423,7 +426,6 @@ package rlb_tb_pkg;
         t.expect_data = exp_cfg_error;
       end else if (addr == ADDR_IRQ_STATUS) begin
         t.expect_data = 32'(irq_status);
-        if (hist_uncertain) t.expect_mask[IRQ_HIST_FULL] = 0;
       end else if (addr == ADDR_IRQ_ENABLE) begin
         t.expect_data = 32'(irq_enable);
       end else if (is_staging(addr)) begin
@@ -442,12 +444,11 @@ package rlb_tb_pkg;
         t.expect_data = addr[2] ? seeds[entry][63:32] : seeds[entry][31:0];
       end else if (addr == ADDR_HIST_COUNT) begin
         t.expect_data = 32'(hist_count);
-        if (hist_uncertain) t.expect_mask = 0;
       end else if (is_hist(addr)) begin
         int entry = (int'(addr) - int'(ADDR_HIST_BASE)) >> 3;
         bit [63:0] value = hist_words[entry] & width_mask(build.misr_width);
         t.expect_data = addr[2] ? value[63:32] : value[31:0];
-        if (!hist_known[entry] || (hist_uncertain && entry >= hist_count)) begin
+        if (!hist_known[entry]) begin
           t.expect_mask = (addr[2] && build.misr_width <= 32) ? 32'hFFFF_FFFF : 0;
         end
       end
@@ -465,7 +466,6 @@ package rlb_tb_pkg;
     function bit [10:0] status_known(longint c);
       bit [10:0] known = 11'h7FF;
       if (c >= last_ignored && c <= last_ignored + 2) known[ST_SM_MISSED] = 0;
-      if (hist_uncertain) known[ST_HIST_FULL] = 0;
       return known;
     endfunction
 
@@ -554,7 +554,7 @@ package rlb_tb_pkg;
         abort_event_at = c + 1;
         abort_idle_at = c + 2;
         note($sformatf("abort acts, Q = %0d", sess_q));
-        hist_abort();
+        hist_abort(sess_q);
         if (any_start) ignore_start(c, 0);
         return;
       end
@@ -858,10 +858,23 @@ package rlb_tb_pkg;
 
       // Reset cycles
       if (reset_at.exists(c)) begin
-        vif.psel = 0;
-        vif.penable = 0;
-        vif.sm_start = 0;
-        vif.sm_abort = 0;
+        // Drive the requests planned for reset cycles, which the block must ignore
+        vif.psel = reset_write_addr.exists(c) || reset_write_addr.exists(c - 1);
+        vif.penable = reset_write_addr.exists(c - 1);
+        if (reset_write_addr.exists(c)) begin
+          vif.paddr = reset_write_addr[c];
+          vif.pwrite = 1;
+          vif.pwdata = reset_write_data[c];
+          vif.pstrb = 4'hF;
+        end
+        vif.sm_start = sm_start_at.exists(c);
+        vif.sm_abort = sm_abort_at.exists(c);
+
+        // The master is reset with rst_n, so it still drives its access in the first low cycle
+        if (!reset_at.exists(c - 1) && apb_state != APB_IDLE) begin
+          vif.psel = 1;
+          vif.penable = 1;
+        end
         if (apb_state != APB_IDLE) begin
           apb_current.complete = 1;
           apb_current.slverr = 1;
@@ -982,6 +995,15 @@ package rlb_tb_pkg;
     // Hold rst_n low for a number of cycles from a given cycle
     function void reset_pulse(longint from_cycle, int cycles);
       for (int n = 0; n < cycles; n++) reset_at[from_cycle+longint'(n)] = 1;
+    endfunction
+
+    // Plan an APB write whose setup and access cycles both fall in reset
+    function void reset_write(longint setup_cycle, bit [15:0] addr, bit [31:0] data);
+      if (!reset_at.exists(setup_cycle) || !reset_at.exists(setup_cycle + 1)) begin
+        fail($sformatf("write planned in cycle %0d is not inside a reset", setup_cycle));
+      end
+      reset_write_addr[setup_cycle] = addr;
+      reset_write_data[setup_cycle] = data;
     endfunction
 
     `include "rlb_tb_mask_env.svh"
