@@ -129,7 +129,7 @@
   endfunction
 
   // One session aborted at a cycle relative to the snapshot of a pattern
-  task hist_abort_case(session_cfg_t cfg, int pattern, int delta, bit by_sm);
+  task hist_abort_case(session_cfg_t cfg, int exponent, int pattern, int delta, bit by_sm);
     longint request;
     longint abort_cycle;
     int expected;
@@ -149,7 +149,7 @@
     start_apb(request);
     wait_until(sess_r + 3);
     abort_cycle = snapshot_cycle(pattern) + longint'(delta);
-    expected = hist_count_rule(cfg.pattern_count, 0, abort_cycle);
+    expected = hist_count_rule(cfg.pattern_count, exponent, abort_cycle);
     note($sformatf("abort by %s in Q = %0d, snapshot %0d due in %0d (Q%s%0d), %0d entries expected",
                    by_sm ? "sm_abort" : "APB", abort_cycle, pattern, snapshot_cycle(pattern),
                    (delta > 0) ? "-" : "+", (delta > 0) ? delta : -delta, expected));
@@ -197,9 +197,14 @@
     program_cfg(cfg);
     program_history(0, 1);
     for (int delta = -4; delta <= 2; delta++) begin
-      hist_abort_case(cfg, 1, delta, 0);
-      hist_abort_case(cfg, 1, delta, 1);
+      hist_abort_case(cfg, 0, 1, delta, 0);
+      hist_abort_case(cfg, 0, 1, delta, 1);
     end
+
+    note("K = 1: aborts around the snapshot of pattern 3");
+    program_history(1, 1);
+    for (int delta = -2; delta <= -1; delta++) hist_abort_case(cfg, 1, 3, delta, delta == -2);
+    program_history(0, 1);
 
     note("restart after the aborts gives every snapshot of the model");
     start_apb_session(cfg);
@@ -208,7 +213,9 @@
     note($sformatf("aborts around the write of entry 63 over P = %0d", full_patterns));
     cfg.pattern_count = full_patterns;
     program_cfg(cfg);
-    for (int delta = -2; delta <= 0; delta++) hist_abort_case(cfg, HIST_ENTRIES - 1, delta, delta == -1);
+    for (int delta = -2; delta <= 0; delta++) begin
+      hist_abort_case(cfg, 0, HIST_ENTRIES - 1, delta, delta == -1);
+    end
     start_apb_session(cfg);
     check_history(cfg.pattern_count, "full table after the aborts");
   endtask
