@@ -957,7 +957,10 @@ may fall on the same pattern boundary.
 The mask table is a RAM that is not reset, so you must write every entry that a
 session uses. Mask-table accesses take a variable number of wait states, at
 most 8. A write while the block is busy or locked is refused with
-``pslverr``. A read while the block is busy is served in a cycle in which the
+``pslverr``. An accepted write reaches the RAM at the end of the second cycle
+after its decision cycle, while ``pready`` is still low. A reset whose first
+low cycle is the cycle right after the decision cycle drops the write, and the
+entry keeps its old value. A reset that starts later leaves the write done. A read while the block is busy is served in a cycle in which the
 session does not read the table. Bits at or above ``NUM_CHAINS`` read zero and
 ignore writes, and a word *w* at or above ``ceil(NUM_CHAINS / 32)`` is not in
 the register map.

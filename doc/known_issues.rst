@@ -77,13 +77,6 @@ Weaknesses
    * - Zero-guard check in the pattern-generator testbench
      - It checks that the guard fires in a zero-seed session and never
        otherwise, but not the cycle of the pulse.
-   * - Mask-table write that meets a reset
-     - A reset whose first cycle is a wait state after the decision cycle of a
-       mask-table write drops the write, and the entry keeps its old value.
-       The specification lets every write take effect at the end of its
-       decision cycle, but the compactor writes the RAM word back three cycles
-       later (design document, Mask-table port). ``top`` reset_mask_wait fails
-       on it and is marked ``known``.
    * - Testbench wait helper
      - ``wait_until`` returns in the cycle after the one it is given, because
        it reads the cycle count before the count's update at the same edge.

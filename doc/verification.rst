@@ -50,8 +50,8 @@ requests that the reset must ignore, and place aborts and second starts in the
 cycles around a snapshot and at both ends of the busy window.
 
 The top-level test list is ``dv/tests/cases/top_tests.list``. A line marked
-``known`` is a listed known issue whose failure does not fail CI. The only one
-at present is ``reset_mask_wait``.
+``known`` is a listed known issue whose failure does not fail CI. The list has
+none at present.
 
 Mutation testing
 ----------------

@@ -11,6 +11,15 @@
     int mask_accesses;
     int mask_busy_reads;
 
+    // A write reaches the RAM two cycles after its decision cycle
+    localparam int MASK_WRITE_DELAY = 2;
+    bit mask_write_pending;
+    longint mask_write_decision;
+    int mask_write_entry;
+    int mask_write_word;
+    bit [31:0] mask_write_bytes;
+    bit [31:0] mask_write_data;
+
     function int mask_word_count();
       return (build.num_chains + 31) / 32;
     endfunction
@@ -60,14 +69,36 @@
           t.expect_slverr = 1;
           return;
         end
-        mask_words[entry][word] = (mask_words[entry][word] & ~bytes) | (t.data & bytes);
-        mask_known[entry][word] |= bytes;
-        rlb_model_set_mask_word(entry, word, int'(mask_words[entry][word]));
+        mask_write_pending = 1;
+        mask_write_decision = c;
+        mask_write_entry = entry;
+        mask_write_word = word;
+        mask_write_bytes = bytes;
+        mask_write_data = t.data;
         return;
       end
       if (busy(c)) mask_busy_reads++;
       t.expect_data = mask_words[entry][word];
       t.expect_mask = mask_known[entry][word] | ~mask_valid_bits(word);
+    endfunction
+
+    // Apply a pending write once it has reached the RAM, or drop it when a reset
+    // takes effect before that
+    function void settle_mask_write(longint c);
+      int entry = mask_write_entry;
+      int word = mask_write_word;
+      if (!mask_write_pending) return;
+      if (c == mask_write_decision + 1 && reset_at.exists(c)) begin
+        note($sformatf("mask write decided in cycle %0d dropped by the reset", mask_write_decision));
+        mask_write_pending = 0;
+        return;
+      end
+      if (c < mask_write_decision + longint'(MASK_WRITE_DELAY)) return;
+      mask_words[entry][word] = (mask_words[entry][word] & ~mask_write_bytes) |
+          (mask_write_data & mask_write_bytes);
+      mask_known[entry][word] |= mask_write_bytes;
+      rlb_model_set_mask_word(entry, word, int'(mask_words[entry][word]));
+      mask_write_pending = 0;
     endfunction
 
     // Count wait states of an access in the mask window, and say whether one more is allowed

@@ -846,6 +846,7 @@ package rlb_tb_pkg;
       bit [6:0] events;
 
       if (c > watchdog_cycles) fail($sformatf("cycle watchdog expired at cycle %0d", c));
+      settle_mask_write(c);
 
       // Clock gates: one CUT edge per enabled cycle
       for (int d = 0; d < build.num_domains; d++) begin
