@@ -24,7 +24,7 @@ Targets not yet met or measured
        estimate of 30,000 to 40,000. The signature history and the chain
        interface flops account for most of the difference. A layout would run
        unit by unit or at reduced sizes.
-   * - Line, branch and cover-point coverage, formal proofs
+   * - Line, branch and cover-point coverage
      - Not run.
 
 Weaknesses
@@ -57,6 +57,19 @@ Weaknesses
    * - Deterministic linear map check
      - ``galois`` takes the deterministic map from builds with LONGEST_CHAIN 12
        (small) and 8 (large), not from the full shift lengths.
+   * - Deterministic seed copy without reset
+     - ``pattern_seed`` in the pattern generator has no reset, while its zero
+       flag resets to zero. A deterministic start without ``seed_load`` would
+       let the sync event load the ring from the unreset copy, past the zero
+       guard. With ``PRPG_WIDTH`` and ``DECOMP_WIDTH`` 16, a start in cycle 1
+       without ``seed_load``, a sync edge in cycle 4 and a copy holding zero
+       give an all-zero ring in cycle 5. The session controller always loads a
+       seed with a start, which ``a_start_seed_load`` checks and
+       ``make formal-ring_nonzero`` assumes.
+   * - Sizes of the formal proofs
+     - The response proofs run at 16 to 130 chains, ``MISR_WIDTH`` 16 and two
+       mask entries, and the ring proof at 16 chains. Larger sizes are checked
+       by the simulation assertions only.
    * - Reset during a deterministic session
      - Not tested.
    * - Mutants m05 and m06

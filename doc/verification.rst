@@ -150,3 +150,165 @@ The compactor's two-stage tree (m26) is elaborated only where more than 64
 chains feed one channel, so the table runs that row on the ``top_tree2`` build
 (the small build with 128 chains and one channel), which ``dv/mutants.mk``
 defines.
+
+Formal proofs
+-------------
+
+SymbiYosys proves the properties that simulation reaches least easily, on the
+units themselves at small sizes. Each proof is a ``.sby`` file in
+``dv/formal`` with a harness that instantiates the unit, drives its inputs and
+states the property as immediate assertions over registered state. You run all
+of them side by side with ``make formal``, or one with ``make formal-NAME``
+(for example ``make formal-ring_nonzero``). A file that covers several sizes
+runs each as an sby task in ``build/formal/NAME_TASK``, and the check passes
+only when every task ends with PASS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and size
+     - Engine
+     - Depth
+     - Result
+   * - The ring is never all zero, and in an LBIST session the PRPG stages are
+       never all zero and the stages above ``PRPG_WIDTH`` stay zero
+       (``make formal-ring_nonzero``)
+     - ``rlb_pattern_gen``, 16 chains, 2 channels, 2 domains, ``PRPG_WIDTH``
+       16 with ``DECOMP_WIDTH`` 16, 17 and 24, and ``PRPG_WIDTH`` 32 with
+       ``DECOMP_WIDTH`` 64
+     - abc pdr
+     - unbounded
+     - PASS
+   * - A masked chain never changes the compactor flops, ``chan_out``, the
+       signature or ``match`` (``make formal-mask_isolation``)
+     - two copies of ``rlb_compactor`` and ``rlb_misr``, 2 mask entries,
+       ``MISR_WIDTH`` 16, 16 chains on 2 channels (one tree stage) and 130
+       chains on 2 channels (two tree stages)
+     - smtbmc yices, k-induction
+     - unbounded (induction length 3)
+     - PASS
+   * - A single-bit error on an unmasked chain in one unload cycle leaves the
+       two signatures different in every later cycle
+       (``make formal-single_bit_error``)
+     - two copies of ``rlb_compactor`` and ``rlb_misr``, 2 mask entries,
+       ``MISR_WIDTH`` 16, 16 chains on 2 channels, 130 chains on 2 channels,
+       and 32 chains on 32 channels folded onto the 16 MISR stages
+     - smtbmc bitwuzla, k-induction
+     - unbounded (induction length 5)
+     - PASS
+
+Ring harness
+~~~~~~~~~~~~
+
+The ring harness plays the session controller within the unit contract. The
+shadow configuration changes only between sessions and never in the cycle
+before a start, every start comes with ``seed_load``, and ``shift_adv``,
+``pattern_step`` and later seed loads come only inside a session. Reset,
+``clear``, ``chan_in``, ``seed_data`` (zero included), ``capture_arm`` and the
+timing of every strobe are free, so loads, deterministic reloads and steps in
+both modes are all reached. The seed load with every start is required because
+the deterministic seed copy has no reset. ``a_start_seed_load`` checks it in
+simulation.
+
+Response miters
+~~~~~~~~~~~~~~~
+
+The two response proofs compare two copies of the compactor and the MISR that
+start in the same, otherwise arbitrary, state (every flop and the mask table),
+so no reset is needed. Both copies see the same configuration, ``start``,
+``clear``, ``pattern_step``, ``so_valid`` and mask-port inputs, all free,
+except that mask-port words and entries stay inside the table as the register
+file keeps them. Only ``so_data`` differs:
+
+* for masking, copy b sees any values on the chains whose active-mask bit is
+  set, in every cycle;
+* for the single-bit error, copy b sees one bit inverted, once, on a chain
+  whose active-mask bit is clear, in a cycle with ``so_valid``. No start,
+  abort or reset follows the error, because those clear the signature on
+  purpose.
+
+Besides the stated property, each harness asserts that the mask state, the
+table and the tree flops of the copies agree, and the error harness asserts
+that ``comp.data`` differs in exactly one bit, with ``comp.valid``,
+``TREE_STAGES`` cycles after the error. These assertions make the proofs
+inductive. The signature difference then steps as the MISR does with zero
+input, and every polynomial in the table has a constant term, so no step maps
+a nonzero difference to zero. ``MISR_POLY`` is free in every cycle.
+
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same properties run as concurrent assertions in the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assertions
+   * - ring_nonzero
+     - ``a_ring_nonzero``, ``a_prpg_nonzero``, ``a_upper_zero`` and
+       ``a_start_seed_load`` (pattern checker)
+   * - mask_isolation
+     - ``a_masked_gated``, ``a_masked_parity`` and ``a_masked_chan_out``
+       (compactor checker), ``a_step`` (MISR checker)
+   * - single_bit_error
+     - ``a_masked_parity`` (compactor checker), ``a_step`` and
+       ``a_error_kept`` (MISR checker)
+
+A two-copy miter cannot run in one simulation, so ``a_error_kept`` checks the
+inductive step instead: a step never maps a nonzero signature to the input fold
+alone. The ``bit_flip`` top-level tests cover the whole error path.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs. Each was applied to its own copy of
+``rtl/`` under ``build/`` and never to the design, then run through the proofs
+and through the simulation named in the last column. A proof result is listed
+for every task of the file that fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Assertion that fires, and where
+   * - ``rlb_pattern_gen``: a ring step bypasses the zero guard
+     - ring_nonzero FAIL, every task
+     - ``a_ring_nonzero``, ``top`` det_zero_guard 1
+   * - ``rlb_pattern_gen``: LBIST steps of a wide ring no longer clear the
+       stages above ``PRPG_WIDTH``
+     - ring_nonzero FAIL in the wide tasks (the 16-stage task has no such
+       stages)
+     - ``a_upper_zero``, unit pattern_g1 pg_random
+   * - ``rlb_pattern_gen``: an LBIST seed load bypasses the zero guard
+     - ring_nonzero FAIL, every task
+     - none. pg_zero_guard turns the assertions off for its zero-seed
+       sessions and fails on its model comparison, and top-level sessions
+       never load a zero LBIST seed
+   * - ``rlb_session_ctrl``: a deterministic start without ``seed_load``
+     - not seen, because the harness assumes the seed load
+     - ``a_start_seed_load`` and ``a_ring_nonzero``, ``top`` det_session 1
+   * - ``rlb_compactor``: chain 0 is never masked
+     - mask_isolation FAIL, both tasks
+     - ``a_masked_gated`` and ``a_masked_parity``, ``top`` mask_all 1
+   * - ``rlb_compactor``: ``chan_out`` loads with ``so_valid`` instead of
+       ``comp.valid``
+     - none (both copies change alike)
+     - ``a_masked_chan_out``, ``a_chan_out_load`` and ``a_chan_out_hold``,
+       ``top`` lbist_random 1 with the testbench's stop on the first error
+       removed in the copy, because the port check stops the test first
+   * - ``rlb_compactor``: the second tree stage drops its first partial
+     - single_bit_error FAIL in the two-stage task
+     - not run, no two-stage simulation build was made
+   * - ``rlb_misr``: the fold drops the last channel
+     - single_bit_error FAIL, every task
+     - ``a_step``, ``top`` lbist_random 1 and bit_flip 1
+   * - ``rlb_misr``: the step ANDs the fold in instead of XOR
+     - single_bit_error FAIL, every task
+     - ``a_step``, ``top`` lbist_random 1 and bit_flip 1. The signature
+       stays zero, so ``a_error_kept`` has nothing to check
+   * - ``rlb_misr``: the step keeps only the fold
+     - single_bit_error FAIL, every task
+     - ``a_error_kept`` and ``a_step``, ``top`` lbist_random 1

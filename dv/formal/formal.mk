@@ -17,7 +17,10 @@ formal:
 	  'out=$$($(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-{}); echo "$$out"'
 
 # A proof passes only when sby ends with PASS; UNKNOWN, FAIL, ERROR and a time-out fail
+# A file with tasks runs each task in its own folder, $(FORMAL_BUILD)/<proof>_<task>, and
+# passes only when every task passes.
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@$(CHECK) formal-$* timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* $(FORMAL_DIR)/$*.sby
-	@grep -h "summary: engine\|DONE (" $(FORMAL_BUILD)/$*/logfile.txt 2>/dev/null | sed 's/^/  /' || true
+	@$(CHECK) formal-$* timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$* $(FORMAL_DIR)/$*.sby
+	@grep -h "summary: engine\|DONE (" $(FORMAL_BUILD)/$*/logfile.txt \
+	  $(FORMAL_BUILD)/$*_*/logfile.txt 2>/dev/null | sed 's/^/  /' || true

@@ -70,6 +70,17 @@ module rlb_compactor_checker #(
   assert property (p_masked_parity)
   else $error("compactor flops differ from the parity of the unmasked chains");
 
+  // Check that chan_out holds the parity of the unmasked chains only
+  property p_masked_chan_out;
+    @(posedge clk) disable iff (!rst_n) so_valid ##0 !restart [* TREE_STAGES + 1] |=>
+        chan_out == $past(
+        unmasked_parity, TREE_STAGES + 1
+    );
+  endproperty
+  a_masked_chan_out :
+  assert property (p_masked_chan_out)
+  else $error("chan_out differs from the parity of the unmasked chains");
+
   // Check that the mask is all zeros without MASK_EN
   property p_mask_off;
     @(posedge clk) disable iff (!rst_n) so_valid && !mask_en |-> active_mask == '0;

@@ -78,6 +78,16 @@ module rlb_pattern_checker #(
   assert property (p_ring_nonzero)
   else $error("ring is all zero");
 
+  // Check that every start loads a seed
+  // The deterministic seed copy has no reset, so a reload before its first load would
+  // bypass the zero guard.
+  property p_start_seed_load;
+    @(posedge clk) disable iff (!rst_n) start && !clear |-> seed_load;
+  endproperty
+  a_start_seed_load :
+  assert property (p_start_seed_load)
+  else $error("start without seed_load");
+
   // PRPG stages never all zero in an LBIST session
   property p_prpg_nonzero;
     @(posedge clk) disable iff (!rst_n) lbist_loaded |-> ring[PRPG_WIDTH-1:0] != '0;
