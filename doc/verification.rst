@@ -205,9 +205,9 @@ The ring harness plays the session controller within the unit contract. The
 shadow configuration changes only between sessions and never in the cycle
 before a start, every start comes with ``seed_load``, and ``shift_adv``,
 ``pattern_step`` and later seed loads come only inside a session. Reset,
-``clear``, ``chan_in``, ``seed_data`` (zero included), ``capture_arm`` and the
-timing of every strobe are free, so loads, deterministic reloads and steps in
-both modes are all reached. The seed load with every start is required because
+``clear``, ``chan_in``, ``seed_data`` (zero included), ``capture_arm``, every
+configuration value and the timing of every strobe are free, so loads,
+deterministic reloads and steps in both modes are all reached. The seed load with every start is required because
 the deterministic seed copy has no reset. ``a_start_seed_load`` checks it in
 simulation.
 
@@ -258,15 +258,16 @@ The same properties run as concurrent assertions in the bound checkers.
 
 A two-copy miter cannot run in one simulation, so ``a_error_kept`` checks the
 inductive step instead: a step never maps a nonzero signature to the input fold
-alone. The ``bit_flip`` top-level tests cover the whole error path.
+alone. The ``bit_flip`` top-level tests flip one scan-out bit in a session and
+check that the final signature changes.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 The faults below are deliberate test bugs. Each was applied to its own copy of
 ``rtl/`` under ``build/`` and never to the design, then run through the proofs
-and through the simulation named in the last column. A proof result is listed
-for every task of the file that fails.
+and through the simulation named in the last column. The proof column names the
+tasks that fail.
 
 .. list-table::
    :header-rows: 1
