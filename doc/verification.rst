@@ -296,7 +296,8 @@ tasks that fail.
      - ``a_masked_gated`` and ``a_masked_parity``, ``top`` mask_all 1
    * - ``rlb_compactor``: ``chan_out`` loads with ``so_valid`` instead of
        ``comp.valid``
-     - none (both copies change alike)
+     - mask_isolation and single_bit_error PASS, because the fault changes
+       both copies alike
      - ``a_masked_chan_out``, ``a_chan_out_load`` and ``a_chan_out_hold``,
        ``top`` lbist_random 1 with the testbench's stop on the first error
        removed in the copy, because the port check stops the test first
