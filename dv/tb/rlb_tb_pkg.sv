@@ -995,5 +995,6 @@ package rlb_tb_pkg;
   `include "rlb_tb_cut_tests.svh"
   `include "rlb_tb_topup_tests.svh"
   `include "rlb_tb_infield_tests.svh"
+  `include "rlb_tb_plan_tests.svh"
 endpackage
 // verilator lint_on UNUSEDSIGNAL

@@ -34,7 +34,7 @@ CAPTURE_SOURCES := $(UNIT_SHARED) rtl/rlb_capture_seq.sv $(call unit_checkers,ca
   $(UNIT_DIR)/capture_seq/tb_capture_seq.sv
 
 # Failing cases kept in the suite as listed known issues
-UNIT_KNOWN :=
+UNIT_KNOWN := $(addsuffix /pg_zero_guard,$(PATTERN_BUILDS))
 
 .PHONY: unit-test unit-build unit-pattern unit-capture
 

@@ -127,8 +127,13 @@ module tb_pattern_gen #(
   longint unsigned prpg_state;
   logic [NUM_CHAINS-1:0] first_ps_data;
   logic [NUM_GROUPS-1:0] phase_hold;
-  bit expect_guard;
+  longint guard_due[$];
   pattern_cfg_t active_cfg;
+
+  function automatic bit zero_entry(int entry);
+    if (entry >= SEED_ENTRIES) return 0;
+    return (64'(seed_table[entry]) & PRPG_MASK) == 0;
+  endfunction
 
   // Drive one cycle at the falling edge, then check it
   task automatic drive(drive_t d);
@@ -144,17 +149,34 @@ module tb_pattern_gen #(
     scan_bus.first_adv = d.first_adv;
     scan_bus.last_adv = d.last_adv;
     chan_in = NUM_CHANNELS'({$urandom, $urandom});
+
+    // A zero entry reaches seed_data in the next cycle, whose closing edge loads 1 instead
+    if (d.seed_load && !d.reset && !d.clear && zero_entry(int'(d.seed_index)))
+      guard_due.push_back(cycle + 1);
     #1;
-    if (rst_n && ctl_bus.zero_guard === 1'b1) begin
-      guard_pulses++;
-      if (!expect_guard) report("zero_guard pulsed with no zero load");
-    end
+    check_guard();
     if (d.shift_adv && !d.reset && !d.clear) check_pulse(int'(d.phase), int'(d.pulse));
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST FAILED %s: cycle watchdog at %0d", test_name, cycle);
       $fatal(1);
     end
   endtask
+
+  // Check that zero_guard pulses exactly in the cycles of zero loads
+  function automatic void check_guard();
+    if (rst_n && ctl_bus.zero_guard === 1'b1) begin
+      guard_pulses++;
+      if (guard_due.size() == 0) report("zero_guard pulsed with no zero load");
+      else if (guard_due[0] != cycle)
+        report($sformatf("zero_guard pulsed, expected in cycle %0d after the zero seed_load",
+                         guard_due[0]));
+      else void'(guard_due.pop_front());
+    end else if (guard_due.size() > 0 && guard_due[0] <= cycle) begin
+      report($sformatf("no zero_guard pulse in cycle %0d, the cycle after the zero seed_load",
+                       guard_due[0]));
+      void'(guard_due.pop_front());
+    end
+  endfunction
 
   // Check ps_data and hold of one shift_adv against the model
   task automatic check_pulse(int phase, int pulse);
@@ -252,7 +274,7 @@ module tb_pattern_gen #(
 
   // Play one session as the session controller and chain interface would
   task automatic run_session(pattern_cfg_t c, int length, int patterns, int cut_kind = CUT_NONE,
-                             int lead = 2, bit zero_expected = 0);
+                             int lead = 2);
     drive_t plan[$];
     longint adv_cycles[$];
     longint gap_cycles[$];
@@ -322,9 +344,11 @@ module tb_pattern_gen #(
 
     idle(lead);
     rlb_model_start();
-    expect_guard = zero_expected;
     foreach (plan[i]) drive(plan[i]);
-    expect_guard = 0;
+    if (guard_due.size() > 0) begin
+      report($sformatf("session ended with %0d zero loads not guarded", guard_due.size()));
+      guard_due.delete();
+    end
   endtask
 
   task automatic idle(int cycles);
@@ -405,7 +429,7 @@ module tb_pattern_gen #(
       random_seeds();
       set_seed(0, seed);
       $fwrite(dump_file, "seed %h\n", seed);
-      run_session(c, length, patterns, CUT_NONE, 2, (seed & PRPG_MASK) == 0);
+      run_session(c, length, patterns);
     end
     $fwrite(dump_file, "end\n");
     $fclose(dump_file);
@@ -488,8 +512,9 @@ module tb_pattern_gen #(
         c.reseed_en = 0;
         random_seeds();
         set_seed(0, upper & {$urandom, $urandom});
-        run_session(c, 1 + ($urandom % 20), 2, CUT_NONE, 2, 1);
-        if (guard_pulses == 0) report("zero seed at start: zero_guard never pulsed");
+        run_session(c, 1 + ($urandom % 20), 2);
+        if (guard_pulses != 1)
+          report($sformatf("zero seed at start: %0d zero_guard pulses", guard_pulses));
 
         // Reseed into a zero entry
         if (SEED_ENTRIES > 1) begin
@@ -500,8 +525,9 @@ module tb_pattern_gen #(
           c.seed_count = 2;
           random_seeds();
           set_seed(1, upper & {$urandom, $urandom});
-          run_session(c, 1 + ($urandom % 20), 2, CUT_NONE, 2, 1);
-          if (guard_pulses == 0) report("zero seed at reseed: zero_guard never pulsed");
+          run_session(c, 1 + ($urandom % 20), 2);
+          if (guard_pulses != 1)
+            report($sformatf("zero seed at reseed: %0d zero_guard pulses", guard_pulses));
         end
         $asserton;
         $display("assertions on");
@@ -537,7 +563,6 @@ module tb_pattern_gen #(
     dump_file = 0;
     pulses_checked = 0;
     guard_pulses = 0;
-    expect_guard = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "pg_random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
