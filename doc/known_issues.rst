@@ -75,9 +75,24 @@ Weaknesses
        leaves out clock nets, the scan path and the wrapper cells, and MISR
        aliasing is not modelled. kyupy 0.0.5 mis-schedules nets that nothing
        reads, so ``scripts/faultsim.py`` removes them before simulation.
-   * - Zero-guard check in the pattern-generator testbench
-     - It checks that the guard fires in a zero-seed session and never
-       otherwise, but not the cycle of the pulse.
+   * - Cycle of the zero-guard pulse
+     - ``unit`` pg_zero_guard fails on every pattern-generator build and is
+       marked known. A zero entry reaches ``seed_data`` in the cycle after its
+       ``seed_load``, and the testbench expects ``zero_guard`` in that cycle,
+       whose closing edge loads 1 instead of zero. The unit pulses one cycle
+       later. The unit contract says only that the pulse comes when the guard
+       fires, so either the unit or the contract must be made exact.
+   * - Zero guard on a load at the top level
+     - A zero seed in use is refused by the start check, so the top-level tests
+       fire the guard only on ring steps. The cycle in which
+       ``STATUS.ZERO_GUARD`` sets is not specified, and the testbench checks it
+       from cycle *E* on.
+   * - Chain lengths in the reference model
+     - The reference model holds no chain-length or domain table. ``top``
+       plan_chain_lengths copies the generic CUT model's length rule and checks
+       pad bits and the bits held by uncaptured domains. The captured
+       responses are not predicted, and the signature is computed from the
+       observed ``chain_so``.
    * - History snapshot that meets an abort
      - The specification writes a snapshot due in cycle *Q* + 1 and drops one
        due in *Q* + 2. The testbench does not predict ``HIST_COUNT`` or

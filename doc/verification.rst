@@ -49,6 +49,90 @@ The top-level test list is ``dv/tests/cases/top_tests.list``. A line marked
 ``known`` is a listed known issue whose failure does not fail CI; the list has
 none at present.
 
+Test plan
+---------
+
+Every scenario of the test plan is run by at least one top-level test. Its
+ports are compared with the reference model in every cycle, and its register
+reads with the specification's rules. The tests named ``plan_*`` add the checks
+listed with them. You run one
+with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Scenario
+     - Test
+     - Build
+   * - Chains of length 1 beside chains of the longest length. Pad bits and
+       the bits held by uncaptured domains are checked against the loads
+     - ``plan_chain_lengths``
+     - small, small300
+   * - A reseed and a mask change on the same pattern boundary
+     - ``mask_reseed_boundary``
+     - small, large
+   * - All chains masked
+     - ``mask_all``
+     - small, large
+   * - Four capture pulses across eight staggered domains
+     - ``capture_stagger8``
+     - small, large
+   * - Abort in mid-shift, then a restart with a bit-identical signature
+     - ``abort_restart``, ``det_abort``
+     - small, small300, large, small1
+   * - Signature and history reads while a session runs
+     - ``sig_read_live``, ``hist_read_live``
+     - small, large, large8, small1
+   * - APB start and ``sm_start`` in one cycle, idle and busy
+     - ``start_busy``, ``plan_collisions``
+     - small, small1
+   * - A start and an abort in one cycle, for each pair of sources, idle and
+       busy
+     - ``plan_collisions``, ``request_rules``
+     - small, small1, large
+   * - A start while busy, from each source
+     - ``start_busy``
+     - small
+   * - A start under ``LOCK``
+     - ``lock``, ``infield``
+     - small
+   * - An abort while idle, from each source
+     - ``start_busy``, ``request_rules``
+     - small, large
+   * - Each ``CFG_ERROR`` cause alone in a refused start
+     - ``plan_cfg_causes``
+     - small, small1
+   * - Weight codes 0.25, 0.5 and 0.75 and low-toggle on a group. The fraction
+       of ones per code and the hold of every group are checked against their
+       definitions
+     - ``plan_weights``
+     - small
+   * - Every shift divider from 1/1 to 1/8, with the per-pattern period
+     - ``plan_shift_div``
+     - small
+   * - Capture pulses 1 to 4, ``SETTLE`` 1 and 255, ``GAP`` 0 and 15
+     - ``plan_capture``, ``capture_stagger8``
+     - small, large
+   * - Deterministic mode at ``W`` = 0 and at the largest ``W`` that the start
+       check accepts (N = 1 and N = 8), and one step beyond it refused
+     - ``plan_warmup``
+     - small, small1
+   * - The zero guard after the first ring load, after a reload and after a
+       reseed, in a warm-up step and in a shift step
+     - ``plan_zero_guard``, ``det_zero_guard``
+     - small, small1, large
+   * - The zero guard on a zero seed load, and the cycle of its pulse
+     - ``pg_zero_guard`` (unit testbench)
+     - all pattern-generator builds
+   * - The history filling to 64 entries and setting ``HIST_FULL``
+     - ``history``
+     - small, large8, small1
+
+A zero seed in use is refused by the start check, so at the top level the zero
+guard can only fire on a ring step. Its firing on a load is checked in the
+pattern-generator testbench, which drives the seed port directly.
+
 Mutation testing
 ----------------
 
