@@ -91,15 +91,17 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
        busy
      - ``plan_collisions``, ``request_rules``
      - small, small1, large
-   * - A start while busy, from each source
-     - ``start_busy``
-     - small
+   * - A start while busy, from each source, and in the last busy cycle
+       and the first idle one
+     - ``start_busy``, ``plan_collisions``
+     - small, small1
    * - A start under ``LOCK``
      - ``lock``, ``infield``
      - small
-   * - An abort while idle, from each source
-     - ``start_busy``, ``request_rules``
-     - small, large
+   * - An abort while idle, from each source, and an abort arbitrated in the
+       last busy cycle and the first idle one
+     - ``start_busy``, ``request_rules``, ``plan_collisions``
+     - small, small1, large
    * - Each ``CFG_ERROR`` cause alone in a refused start
      - ``plan_cfg_causes``
      - small, small1

@@ -228,6 +228,46 @@ class rlb_tb_plan_tests extends rlb_tb_infield_tests;
     wait_session_end();
     read_results();
     require_result(1, "sm_start that won a tie");
+
+    // Requests arbitrated in E - 1 and E, with E the cycle in which done rises
+    for (int source = 0; source < 2; source++) begin
+      for (int offset = 2; offset >= 1; offset--) begin
+        string what = $sformatf("%s arbitrated in %s", (source != 0) ? "sm_start" : "APB start",
+                                (offset == 2) ? "E - 1" : "E");
+        longint end_cycle;
+        bit slverr;
+        note(what);
+        start_apb(request);
+        wait_until(sess_r + 3);
+        end_cycle = sess_e;
+        ignored = starts_ignored;
+        if (source != 0) sm_start_pulse(end_cycle - longint'(offset));
+        else apb_write(ADDR_CTRL, 32'h1, 4'hF, end_cycle - longint'(offset), slverr);
+        wait_until(end_cycle + 3);
+        if (offset == 2 && (starts_ignored != ignored + 1 || sess_r != request)) begin
+          fail({what, ": not ignored"});
+        end
+        if (offset == 1 && sess_r != end_cycle - 1) fail({what, ": not served"});
+        wait_session_end();
+        read_results();
+        require_result(offset == 1 || source == 0, what);
+      end
+    end
+
+    note("abort arbitrated in E - 1 acts and done stays low, in E it finds the block idle");
+    for (int offset = 2; offset >= 1; offset--) begin
+      bit slverr;
+      start_apb(request);
+      wait_until(sess_r + 3);
+      apb_write(ADDR_CTRL, 32'h2, 4'hF, sess_e - longint'(offset), slverr);
+      wait_session_end();
+      read_results();
+      if (sess_aborted != (offset == 2)) begin
+        fail($sformatf("abort arbitrated in %s: aborted %0d", (offset == 2) ? "E - 1" : "E",
+                       sess_aborted));
+      end
+      if (offset == 1) require_result(1, "session with an abort arbitrated in E");
+    end
   endtask
 
   // One refused start for each CFG_ERROR cause alone
