@@ -562,8 +562,8 @@ class rlb_tb_plan_tests extends rlb_tb_infield_tests;
     write(ADDR_WARMUP, 0);
   endtask
 
-  // Channel words of a session: word 1 of the listed patterns zeroes a ring holding seed_hot,
-  // and every other pattern's first word injects channel 1 as well, so its ring stays nonzero.
+  // Word 1 of each listed pattern zeroes a ring that holds the one-hot seed. Word 1 of every
+  // other pattern also injects channel 1, which keeps its ring nonzero.
   function void zero_guard_words(session_cfg_t cfg, int warmup, int zero_patterns[$]);
     int steps = warmup + cfg.shift_length;
     pad_words.delete();
