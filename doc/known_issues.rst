@@ -77,11 +77,12 @@ Weaknesses
        reads, so ``scripts/faultsim.py`` removes them before simulation.
    * - Cycle of the zero-guard pulse
      - ``unit`` pg_zero_guard fails on every pattern-generator build and is
-       marked known. A zero entry reaches ``seed_data`` in the cycle after its
-       ``seed_load``, and the testbench expects ``zero_guard`` in that cycle,
-       whose closing edge loads 1 instead of zero. The unit pulses one cycle
-       later. The unit contract says only that the pulse comes when the guard
-       fires, so either the unit or the contract must be made exact.
+       marked known. The testbench expects ``zero_guard`` in the cycle whose
+       closing edge the guard acts on: the cycle after the ``seed_load`` of a
+       zero entry in LBIST mode, and the cycle of ``det_step`` of a zero step
+       in deterministic mode. The unit pulses one cycle later in both. The
+       unit contract says only that the pulse comes when the guard fires, so
+       either the unit or the contract must be made exact.
    * - Zero guard on a load at the top level
      - A zero seed in use is refused by the start check, so the top-level tests
        fire the guard only on ring steps. The cycle in which

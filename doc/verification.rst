@@ -124,7 +124,8 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
        reseed, in a warm-up step and in a shift step
      - ``plan_zero_guard``, ``det_zero_guard``
      - small, small1, large
-   * - The zero guard on a zero seed load, and the cycle of its pulse
+   * - The zero guard on a zero seed load and on a deterministic zero step,
+       and the cycle of its pulse
      - ``pg_zero_guard`` (unit testbench)
      - all pattern-generator builds
    * - The history filling to 64 entries and setting ``HIST_FULL``

@@ -129,6 +129,8 @@ module tb_pattern_gen #(
   logic [NUM_GROUPS-1:0] phase_hold;
   longint guard_due[$];
   pattern_cfg_t active_cfg;
+  bit chan_forced;
+  logic [NUM_CHANNELS-1:0] chan_word;
 
   function automatic bit zero_entry(int entry);
     if (entry >= SEED_ENTRIES) return 0;
@@ -148,10 +150,11 @@ module tb_pattern_gen #(
     scan_bus.shift_adv = d.shift_adv;
     scan_bus.first_adv = d.first_adv;
     scan_bus.last_adv = d.last_adv;
-    chan_in = NUM_CHANNELS'({$urandom, $urandom});
+    chan_in = chan_forced ? chan_word : NUM_CHANNELS'({$urandom, $urandom});
 
     // A zero entry reaches seed_data in the next cycle, whose closing edge loads 1 instead
-    if (d.seed_load && !d.reset && !d.clear && zero_entry(int'(d.seed_index)))
+    if (d.seed_load && !d.reset && !d.clear && cfg_bus.cfg.mode == rlb_pkg::MODE_LBIST &&
+        zero_entry(int'(d.seed_index)))
       guard_due.push_back(cycle + 1);
     #1;
     check_guard();
@@ -162,17 +165,17 @@ module tb_pattern_gen #(
     end
   endtask
 
-  // Check that zero_guard pulses exactly in the cycles of zero loads
+  // Check that zero_guard pulses exactly in the cycles whose closing edge it guards
   function automatic void check_guard();
     if (rst_n && ctl_bus.zero_guard === 1'b1) begin
       guard_pulses++;
       if (guard_due.size() == 0) report("zero_guard pulsed with no zero load");
       else if (guard_due[0] != cycle)
-        report($sformatf("zero_guard pulsed, expected in cycle %0d after the zero seed_load",
+        report($sformatf("zero_guard pulsed, expected in cycle %0d of the guarded edge",
                          guard_due[0]));
       else void'(guard_due.pop_front());
     end else if (guard_due.size() > 0 && guard_due[0] <= cycle) begin
-      report($sformatf("no zero_guard pulse in cycle %0d, the cycle after the zero seed_load",
+      report($sformatf("no zero_guard pulse in cycle %0d, whose closing edge is guarded",
                        guard_due[0]));
       void'(guard_due.pop_front());
     end
@@ -347,6 +350,58 @@ module tb_pattern_gen #(
     foreach (plan[i]) drive(plan[i]);
     if (guard_due.size() > 0) begin
       report($sformatf("session ended with %0d zero loads not guarded", guard_due.size()));
+      guard_due.delete();
+    end
+  endtask
+
+  // Drive a deterministic ring to zero in warm-up step 1. The sync rise in cycle Y puts that
+  // step's channel sample in Y + N and its ring update at the end of Y + N + 1.
+  task automatic det_zero_step(int shift_div);
+    rlb_pkg::session_cfg_t s;
+    logic [$bits(rlb_pkg::session_cfg_t)-1:0] noise;
+    drive_t d = '0;
+    int n = shift_div + 1;
+    int stage = rlb_model_inj_stage(0);
+    longint rise;
+    for (int i = 0; i < $bits(noise); i++) noise[i] = 1'($urandom);
+    s = rlb_pkg::session_cfg_t'(noise);
+    s.mode = rlb_pkg::MODE_DETERMINISTIC;
+    s.shift_div = 3'(shift_div);
+    s.warmup = 2;
+    s.shift_length = 4;
+    s.pattern_count = 1;
+    s.settle = 60;
+    s.pulses = 0;
+    s.stagger = 1'b0;
+    s.reseed_en = 1'b0;
+    cfg_bus.cfg = s;
+    $display("deterministic session: poly %0d N %0d, seed stage %0d, channel 0 at stage %0d",
+             s.prpg_poly, n, stage - 1, stage);
+    random_seeds();
+    set_seed(0, 64'd1 << (stage - 1));
+    chan_forced = 1;
+    chan_word = '0;
+    idle(6);
+
+    // Start, then raise chan_in[0] and hold channel 0 alone through the step 1 sample
+    d.start = 1'b1;
+    d.seed_load = 1'b1;
+    drive(d);
+    idle(3);
+    rise = cycle + 1;
+    guard_due.push_back(rise + longint'(n) + 1);
+    chan_word = NUM_CHANNELS'(1);
+    idle(n + 1);
+    chan_forced = 0;
+    idle(8);
+
+    // End the session as an abort would
+    d = '0;
+    d.clear = 1'b1;
+    drive(d);
+    idle(4);
+    if (guard_due.size() > 0) begin
+      report($sformatf("deterministic zero step in cycle %0d not guarded", guard_due[0]));
       guard_due.delete();
     end
   endtask
@@ -529,6 +584,16 @@ module tb_pattern_gen #(
           if (guard_pulses != 1)
             report($sformatf("zero seed at reseed: %0d zero_guard pulses", guard_pulses));
         end
+
+        // Zero step in deterministic mode, where a one-hot seed can reach it
+        if (rlb_model_inj_stage(0) > 0) begin
+          for (int shift_div = 0; shift_div < 8; shift_div += 7) begin
+            guard_pulses = 0;
+            det_zero_step(shift_div);
+            if (guard_pulses != 1)
+              report($sformatf("deterministic zero step: %0d zero_guard pulses", guard_pulses));
+          end
+        end else $display("no deterministic zero step: channel 0 is injected at stage 0");
         $asserton;
         $display("assertions on");
         guard_pulses = 0;
@@ -563,6 +628,8 @@ module tb_pattern_gen #(
     dump_file = 0;
     pulses_checked = 0;
     guard_pulses = 0;
+    chan_forced = 0;
+    chan_word = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "pg_random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
