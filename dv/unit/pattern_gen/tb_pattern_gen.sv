@@ -585,7 +585,8 @@ module tb_pattern_gen #(
             report($sformatf("zero seed at reseed: %0d zero_guard pulses", guard_pulses));
         end
 
-        // Zero step in deterministic mode, where a one-hot seed can reach it
+        // Zero step in deterministic mode, where a one-hot seed can reach it. Assertions stay
+        // off because these sessions end with clear before any shift strobe.
         if (rlb_model_inj_stage(0) > 0) begin
           for (int shift_div = 0; shift_div < 8; shift_div += 7) begin
             guard_pulses = 0;
