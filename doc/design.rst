@@ -122,7 +122,8 @@ ctl_if
        cycle after ``last_adv``
    * - ``zero_guard``
      - pattern
-     - pulse when the zero guard fires
+     - flop, one-cycle pulse in the cycle after the cycle whose closing edge
+       loaded the fixed nonzero state in place of an all-zero ring
 
 scan_if
 ~~~~~~~

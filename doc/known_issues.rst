@@ -87,9 +87,6 @@ Weaknesses
        leaves out clock nets, the scan path and the wrapper cells, and MISR
        aliasing is not modelled. kyupy 0.0.5 mis-schedules nets that nothing
        reads, so ``scripts/faultsim.py`` removes them before simulation.
-   * - Zero-guard check in the pattern-generator testbench
-     - It checks that the guard fires in a zero-seed session and never
-       otherwise, but not the cycle of the pulse.
    * - Testbench wait helper
      - ``wait_until`` returns in the cycle after the one it is given, because
        it reads the cycle count before the count's update at the same edge.
@@ -99,6 +96,17 @@ Weaknesses
      - The specification does not say whether an ``sm_start`` that is high in
        the last reset cycle and in the cycle after it is a request. No test
        drives it.
+   * - Zero guard on a load at the top level
+     - A zero seed in use is refused by the start check, so the top-level tests
+       fire the guard only on ring steps. The cycle in which
+       ``STATUS.ZERO_GUARD`` sets is not specified, and the testbench checks it
+       from cycle *E* on.
+   * - Chain lengths in the reference model
+     - The reference model holds no chain-length or domain table. ``top``
+       plan_chain_lengths copies the generic CUT model's length rule and checks
+       pad bits and the bits held by uncaptured domains. The captured
+       responses are not predicted, and the signature is computed from the
+       observed ``chain_so``.
    * - Reference model
      - One global instance, so a testbench cannot run two models at once. The
        model does not cover abort, APB or interrupt behaviour; the top-level

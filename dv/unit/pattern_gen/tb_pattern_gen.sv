@@ -127,8 +127,15 @@ module tb_pattern_gen #(
   longint unsigned prpg_state;
   logic [NUM_CHAINS-1:0] first_ps_data;
   logic [NUM_GROUPS-1:0] phase_hold;
-  bit expect_guard;
+  longint guard_due[$];
   pattern_cfg_t active_cfg;
+  bit chan_forced;
+  logic [NUM_CHANNELS-1:0] chan_word;
+
+  function automatic bit zero_entry(int entry);
+    if (entry >= SEED_ENTRIES) return 0;
+    return (64'(seed_table[entry]) & PRPG_MASK) == 0;
+  endfunction
 
   // Drive one cycle at the falling edge, then check it
   task automatic drive(drive_t d);
@@ -143,18 +150,37 @@ module tb_pattern_gen #(
     scan_bus.shift_adv = d.shift_adv;
     scan_bus.first_adv = d.first_adv;
     scan_bus.last_adv = d.last_adv;
-    chan_in = NUM_CHANNELS'({$urandom, $urandom});
+    chan_in = chan_forced ? chan_word : NUM_CHANNELS'({$urandom, $urandom});
+
+    // A zero entry reaches seed_data in the next cycle, whose closing edge loads 1 instead, and
+    // the zero_guard flop pulses in the cycle after that
+    if (d.seed_load && !d.reset && !d.clear && cfg_bus.cfg.mode == rlb_pkg::MODE_LBIST &&
+        zero_entry(int'(d.seed_index)))
+      guard_due.push_back(cycle + 2);
     #1;
-    if (rst_n && ctl_bus.zero_guard === 1'b1) begin
-      guard_pulses++;
-      if (!expect_guard) report("zero_guard pulsed with no zero load");
-    end
+    check_guard();
     if (d.shift_adv && !d.reset && !d.clear) check_pulse(int'(d.phase), int'(d.pulse));
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST FAILED %s: cycle watchdog at %0d", test_name, cycle);
       $fatal(1);
     end
   endtask
+
+  // Check that zero_guard pulses exactly in the cycle after each guarded edge
+  function automatic void check_guard();
+    if (rst_n && ctl_bus.zero_guard === 1'b1) begin
+      guard_pulses++;
+      if (guard_due.size() == 0) report("zero_guard pulsed with no zero load");
+      else if (guard_due[0] != cycle)
+        report($sformatf("zero_guard pulsed, expected in cycle %0d after the guarded edge",
+                         guard_due[0]));
+      else void'(guard_due.pop_front());
+    end else if (guard_due.size() > 0 && guard_due[0] <= cycle) begin
+      report($sformatf("no zero_guard pulse in cycle %0d, after a guarded edge",
+                       guard_due[0]));
+      void'(guard_due.pop_front());
+    end
+  endfunction
 
   // Check ps_data and hold of one shift_adv against the model
   task automatic check_pulse(int phase, int pulse);
@@ -252,7 +278,7 @@ module tb_pattern_gen #(
 
   // Play one session as the session controller and chain interface would
   task automatic run_session(pattern_cfg_t c, int length, int patterns, int cut_kind = CUT_NONE,
-                             int lead = 2, bit zero_expected = 0);
+                             int lead = 2);
     drive_t plan[$];
     longint adv_cycles[$];
     longint gap_cycles[$];
@@ -322,9 +348,63 @@ module tb_pattern_gen #(
 
     idle(lead);
     rlb_model_start();
-    expect_guard = zero_expected;
     foreach (plan[i]) drive(plan[i]);
-    expect_guard = 0;
+    if (guard_due.size() > 0) begin
+      report($sformatf("session ended with %0d zero loads not guarded", guard_due.size()));
+      guard_due.delete();
+    end
+  endtask
+
+  // Drive a deterministic ring to zero in warm-up step 1. The sync rise in cycle Y puts that
+  // step's channel sample in Y + N and its ring update at the end of Y + N + 1.
+  task automatic det_zero_step(int shift_div);
+    rlb_pkg::session_cfg_t s;
+    logic [$bits(rlb_pkg::session_cfg_t)-1:0] noise;
+    drive_t d = '0;
+    int n = shift_div + 1;
+    int stage = rlb_model_inj_stage(0);
+    longint rise;
+    for (int i = 0; i < $bits(noise); i++) noise[i] = 1'($urandom);
+    s = rlb_pkg::session_cfg_t'(noise);
+    s.mode = rlb_pkg::MODE_DETERMINISTIC;
+    s.shift_div = 3'(shift_div);
+    s.warmup = 2;
+    s.shift_length = 4;
+    s.pattern_count = 1;
+    s.settle = 60;
+    s.pulses = 0;
+    s.stagger = 1'b0;
+    s.reseed_en = 1'b0;
+    cfg_bus.cfg = s;
+    $display("deterministic session: poly %0d N %0d, seed stage %0d, channel 0 at stage %0d",
+             s.prpg_poly, n, stage - 1, stage);
+    random_seeds();
+    set_seed(0, 64'd1 << (stage - 1));
+    chan_forced = 1;
+    chan_word = '0;
+    idle(6);
+
+    // Start, then raise chan_in[0] and hold channel 0 alone through the step 1 sample
+    d.start = 1'b1;
+    d.seed_load = 1'b1;
+    drive(d);
+    idle(3);
+    rise = cycle + 1;
+    guard_due.push_back(rise + longint'(n) + 2);
+    chan_word = NUM_CHANNELS'(1);
+    idle(n + 1);
+    chan_forced = 0;
+    idle(8);
+
+    // End the session as an abort would
+    d = '0;
+    d.clear = 1'b1;
+    drive(d);
+    idle(4);
+    if (guard_due.size() > 0) begin
+      report($sformatf("deterministic zero step in cycle %0d not guarded", guard_due[0]));
+      guard_due.delete();
+    end
   endtask
 
   task automatic idle(int cycles);
@@ -405,7 +485,7 @@ module tb_pattern_gen #(
       random_seeds();
       set_seed(0, seed);
       $fwrite(dump_file, "seed %h\n", seed);
-      run_session(c, length, patterns, CUT_NONE, 2, (seed & PRPG_MASK) == 0);
+      run_session(c, length, patterns);
     end
     $fwrite(dump_file, "end\n");
     $fclose(dump_file);
@@ -488,8 +568,9 @@ module tb_pattern_gen #(
         c.reseed_en = 0;
         random_seeds();
         set_seed(0, upper & {$urandom, $urandom});
-        run_session(c, 1 + ($urandom % 20), 2, CUT_NONE, 2, 1);
-        if (guard_pulses == 0) report("zero seed at start: zero_guard never pulsed");
+        run_session(c, 1 + ($urandom % 20), 2);
+        if (guard_pulses != 1)
+          report($sformatf("zero seed at start: %0d zero_guard pulses", guard_pulses));
 
         // Reseed into a zero entry
         if (SEED_ENTRIES > 1) begin
@@ -500,9 +581,21 @@ module tb_pattern_gen #(
           c.seed_count = 2;
           random_seeds();
           set_seed(1, upper & {$urandom, $urandom});
-          run_session(c, 1 + ($urandom % 20), 2, CUT_NONE, 2, 1);
-          if (guard_pulses == 0) report("zero seed at reseed: zero_guard never pulsed");
+          run_session(c, 1 + ($urandom % 20), 2);
+          if (guard_pulses != 1)
+            report($sformatf("zero seed at reseed: %0d zero_guard pulses", guard_pulses));
         end
+
+        // Zero step in deterministic mode, where a one-hot seed can reach it. Assertions stay
+        // off because these sessions end with clear before any shift strobe.
+        if (rlb_model_inj_stage(0) > 0) begin
+          for (int shift_div = 0; shift_div < 8; shift_div += 7) begin
+            guard_pulses = 0;
+            det_zero_step(shift_div);
+            if (guard_pulses != 1)
+              report($sformatf("deterministic zero step: %0d zero_guard pulses", guard_pulses));
+          end
+        end else $display("no deterministic zero step: channel 0 is injected at stage 0");
         $asserton;
         $display("assertions on");
         guard_pulses = 0;
@@ -537,7 +630,8 @@ module tb_pattern_gen #(
     dump_file = 0;
     pulses_checked = 0;
     guard_pulses = 0;
-    expect_guard = 0;
+    chan_forced = 0;
+    chan_word = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "pg_random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
