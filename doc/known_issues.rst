@@ -24,7 +24,7 @@ Targets not yet met or measured
        estimate of 30,000 to 40,000. The signature history and the chain
        interface flops account for most of the difference. A layout would run
        unit by unit or at reduced sizes.
-   * - Line, branch and cover-point coverage, formal proofs
+   * - Line, branch and cover-point coverage
      - Not run.
 
 Weaknesses
@@ -83,6 +83,20 @@ Weaknesses
        due in *Q* + 2. The testbench does not predict ``HIST_COUNT`` or
        ``HIST_FULL`` around an abort, and ``top`` hist_abort_edge accepts
        either count and checks only the written value.
+   * - ``sm_abort`` held for more than one cycle
+     - The specification takes the first cycle of an ``sm_abort`` pulse as its
+       request, like ``sm_start``, but the session controller acts on every
+       cycle of it. With ``sm_abort`` high in cycles 1 and 2 and an
+       ``sm_start`` pulse in cycle 1, the start wins in cycle 2 and the second
+       cycle of the abort pulse ends the new session in its check cycle, with
+       no ``done``. The port table allows only one-cycle pulses, so the
+       ``session_start`` proof takes ``sm_abort`` as one.
+   * - Proof harnesses
+     - The proofs start from reset and never reset again. ``capture_scan_en``
+       replaces the session controller with a model, and its lemmas read the
+       sequencer's state and timer, so a new state encoding needs a harness
+       edit. ``abort_idle`` checks the pattern generator's sync wait, step
+       train and seed load, not its other internal flops.
    * - Reference model
      - One global instance, so a testbench cannot run two models at once. The
        model does not cover abort, APB or interrupt behaviour; the top-level

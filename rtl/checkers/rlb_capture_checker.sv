@@ -51,6 +51,7 @@ module rlb_capture_checker #(
   int since_rise;
   int low_run_prev[NUM_DOMAINS];
   int low_run[NUM_DOMAINS];
+  int high_run_prev[NUM_DOMAINS];
   int capture_count[NUM_DOMAINS];
 
   // Derive the window from the configuration
@@ -101,7 +102,8 @@ module rlb_capture_checker #(
       scan_en_prev <= '0;
       window_seen  <= 1'b0;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-        low_run_prev[domain] <= 0;
+        low_run_prev[domain]  <= 0;
+        high_run_prev[domain] <= 0;
       end
     end else begin
       past_valid   <= 1'b1;
@@ -113,6 +115,11 @@ module rlb_capture_checker #(
       end
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         low_run_prev[domain] <= (low_run[domain] < TIME_LIMIT) ? low_run[domain] : TIME_LIMIT;
+        if (!scan_en[domain]) begin
+          high_run_prev[domain] <= 0;
+        end else if (high_run_prev[domain] < TIME_LIMIT) begin
+          high_run_prev[domain] <= high_run_prev[domain] + 1;
+        end
       end
     end
   end
@@ -212,6 +219,22 @@ module rlb_capture_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
       after_last && armed && since_last == window_end |-> scan_en[domain]);
 
+    // scan_en holds its level through every pulse of its domain
+    a_scan_en_stable_in_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && cut_clk_en[domain] |-> $stable(
+        scan_en[domain]
+    ));
+
+    a_settle_every_capture :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      capture_pulse[domain] |-> low_run_prev[domain] >= settle);
+
+    // The rise leads the next shift pulse by at least N + 3 cycles
+    a_margin_before_shift :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cut_clk_en[domain] && scan_en[domain] |-> high_run_prev[domain] >= shift_cycles + 3);
+
     a_pulse_count :
     assert property (@(posedge clk) disable iff (!rst_n)
       after_last && armed && since_last == window_end
@@ -234,6 +257,10 @@ module rlb_capture_checker #(
   a_clear_idles :
   assert property (@(posedge clk) disable iff (!rst_n)
     clear |=> scan_en == '0 && cut_clk_en == '0 && !shift_ready);
+
+  a_clear_quiet_until_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear |=> (scan_en == '0 && cut_clk_en == '0 && !shift_ready) until start);
 
   // shift_ready N cycles after each rise
   a_ready_after_rise :

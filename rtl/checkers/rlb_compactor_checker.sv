@@ -27,7 +27,8 @@ module rlb_compactor_checker #(
     input logic mask_req,
     input logic mask_write,
     input logic [ENTRY_INDEX_WIDTH-1:0] mask_entry,
-    input logic mask_ack
+    input logic mask_ack,
+    input logic access_read
 );
 
   localparam int TREE_STAGES = rlb_pkg::tree_stages(NUM_CHAINS, NUM_CHANNELS);
@@ -135,6 +136,22 @@ module rlb_compactor_checker #(
   assert property (p_write_after_read)
   else $error("mask-table write without the read of its word");
 
+  // Check that a register write reaches the RAM exactly once and a read never writes
+  logic [1:0] request_writes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || mask_ack) begin
+      request_writes <= '0;
+    end else if (ram_request && ram_write && request_writes != '1) begin
+      request_writes <= request_writes + 2'd1;
+    end
+  end
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_ack |-> request_writes == 2'(mask_write))
+  else $error("mask-table write not performed exactly once");
+
   // Check that the session read wins the RAM
   property p_session_first;
     @(posedge clk) disable iff (!rst_n) table_read |-> !ram_write;
@@ -142,6 +159,10 @@ module rlb_compactor_checker #(
   a_session_first :
   assert property (p_session_first)
   else $error("register access took the RAM from a session read");
+
+  a_session_owns_port :
+  assert property (@(posedge clk) disable iff (!rst_n) table_read |-> !access_read)
+  else $error("register access started in a session read cycle");
 
   // Check the unload latency, so_valid in t + 1 to comp.valid in t + D - 1
   property p_valid_latency;
@@ -230,5 +251,6 @@ bind rlb_compactor rlb_compactor_checker #(
     .mask_req(mask.req),
     .mask_write(mask.write),
     .mask_entry(mask.entry),
-    .mask_ack(mask.ack)
+    .mask_ack(mask.ack),
+    .access_read(access_read)
 );

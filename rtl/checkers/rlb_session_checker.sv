@@ -43,7 +43,13 @@ module rlb_session_checker #(
     input logic                           snapshot,
     input logic [   HIST_COUNT_WIDTH-1:0] hist_count,
     input logic                           hist_full,
-    input logic                           event_hist_full
+    input logic                           event_hist_full,
+    input logic                           sm_start_edge,
+    input logic                           apb_start,
+    input logic                           abort_request,
+    input logic                           event_start_ignored,
+    input logic                           sm_session,
+    input logic                           cfg_err
 );
 
   localparam int TAIL_LENGTH = rlb_pkg::tree_stages(NUM_CHAINS, NUM_CHANNELS) + 4;
@@ -98,6 +104,37 @@ module rlb_session_checker #(
 
   a_busy_after_win :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_load |=> busy);
+
+  // Start arbitration: one winner per cycle, on an idle block, and sm_start takes a tie
+  a_win_on_idle_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_load == ((sm_start_edge || apb_start) && !busy));
+
+  a_start_once_per_win :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !bist_active && !$past(
+      shadow_load
+  ));
+
+  a_tie_to_sm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sm_start_edge && apb_start && !busy |=> sm_session);
+
+  a_tie_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sm_start_edge && apb_start |-> event_start_ignored);
+
+  a_busy_ends_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      busy
+  ) |-> $rose(
+      done
+  ) || $past(
+      abort_request
+  ));
+
+  a_refused_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && fail && cfg_err && !shadow_load |=> done && fail && !pass);
 
   // Abort
   a_abort_clear :
@@ -278,5 +315,11 @@ bind rlb_session_ctrl rlb_session_checker #(
     .snapshot(snapshot),
     .hist_count(hist_count_q),
     .hist_full(flags_q.hist_full),
-    .event_hist_full(stat.events.hist_full)
+    .event_hist_full(stat.events.hist_full),
+    .sm_start_edge(sm_start_edge),
+    .apb_start(stat.apb_start),
+    .abort_request(abort_request),
+    .event_start_ignored(stat.events.start_ignored),
+    .sm_session(flags_q.sm_session),
+    .cfg_err(flags_q.cfg_err)
 );
