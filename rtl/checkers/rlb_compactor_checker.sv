@@ -137,6 +137,7 @@ module rlb_compactor_checker #(
   else $error("mask-table write without the read of its word");
 
   // Check that a register write reaches the RAM exactly once and a read never writes
+  // A write in the ack cycle itself still counts, so the check adds the current cycle.
   logic [1:0] request_writes;
 
   always_ff @(posedge clk) begin
@@ -149,7 +150,7 @@ module rlb_compactor_checker #(
 
   a_write_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mask_ack |-> request_writes == 2'(mask_write))
+      mask_ack |-> request_writes + 2'(ram_request && ram_write) == 2'(mask_write))
   else $error("mask-table write not performed exactly once");
 
   // Check that the session read wins the RAM
