@@ -157,7 +157,8 @@ Formal proofs
 SymbiYosys proves the control properties that simulation reaches least easily,
 at small sizes, with every harness input free except where the table says
 otherwise. You run one proof with ``make formal-<name>`` and all of them with
-``make formal``, and a proof passes only when ``sby`` reports PASS. Every
+``make formal``, and a proof passes only when ``sby`` reports PASS. The times
+in the table are from one ``make formal`` run with two proofs at a time. Every
 harness holds ``rst_n`` low in its first cycle only, so a reset during a
 session is not covered.
 
@@ -183,7 +184,7 @@ session is not covered.
        to the sequencer timer.
      - ``abc pdr``
      - unbounded
-     - pass
+     - pass in 24 s
    * - An abort that acts in its arbitration cycle *Q* + 1 shows in *Q* + 2, and
        from *Q* + 3 until the next winning start the ports, the unit
        interfaces and every unit's session state are idle
@@ -193,7 +194,7 @@ session is not covered.
        protocol, safety-manager inputs free
      - ``abc pdr``
      - unbounded
-     - pass
+     - pass in 5 s
    * - A start wins only on an idle block, ``sm_start`` takes a tie and the APB
        start is flagged ignored, ``ctl.start`` follows exactly one win, busy
        ends only with ``done`` or an abort, and a refused start shows ``done``
@@ -204,7 +205,7 @@ session is not covered.
        ``sm_abort`` taken as a one-cycle pulse
      - ``abc pdr``
      - unbounded
-     - pass
+     - pass in 2 s
    * - A mask-table access completes within 8 wait states (5 by the design),
        any other register within 1, an accepted write reaches the RAM exactly
        once and a read never writes, a read returns the written bits, and a
@@ -212,7 +213,7 @@ session is not covered.
      - ``rlb_top`` at the size of ``abort_idle`` with 2 mask entries
      - ``abc pdr``
      - unbounded
-     - pass
+     - pass in 24 s
 
 The bound checkers carry the same properties in every simulation:
 ``a_settle_every_capture``, ``a_shift_pulse_only``, ``a_margin_before_shift``
