@@ -154,12 +154,11 @@ defines.
 Formal proofs
 -------------
 
-SymbiYosys proves the control properties that simulation reaches least easily,
-at small sizes, with every harness input free except where the table says
-otherwise. You run one proof with ``make formal-<name>`` and all of them with
-``make formal``, and a proof passes only when ``sby`` reports PASS. The times
-in the table are from one ``make formal`` run with two proofs at a time. Every
-harness holds ``rst_n`` low in its first cycle only, so a reset during a
+SymbiYosys proves these control properties at small sizes, and a proof passes
+only when ``sby`` reports PASS. The times are from one ``make formal`` run with
+two proofs at a time (``make formal-<name>`` runs one), and the bound checkers
+carry the same properties as the concurrent assertions named in the table.
+Every harness holds ``rst_n`` low in its first cycle only, so a reset during a
 session is not covered.
 
 .. list-table::
@@ -175,7 +174,9 @@ session is not covered.
        its ``scan_en`` fell, a pulse with ``scan_en`` high is always a shift
        pulse, ``scan_en`` is high for at least ``N`` + 3 cycles before a shift
        pulse, and ``scan_en`` never changes in a cycle that pulses its clock
-       gate (``capture_scan_en``)
+       gate (``capture_scan_en``; ``a_settle_every_capture``,
+       ``a_shift_pulse_only``, ``a_margin_before_shift``,
+       ``a_scan_en_stable_in_pulse``)
      - ``rlb_capture_seq`` with ``rlb_chain_if``, 2 domains, 16 chains, shift
        length 1 to 4, every capture field free in its legal range. The
        session controller is a model that loads the shadow two cycles before
@@ -188,7 +189,8 @@ session is not covered.
    * - An abort that acts in its arbitration cycle *Q* + 1 shows in *Q* + 2, and
        from *Q* + 3 until the next winning start the ports, the unit
        interfaces and every unit's session state are idle
-       (``abort_idle``)
+       (``abort_idle``; ``a_abort_clear``, ``a_abort_idle``,
+       ``a_clear_quiet_until_start``)
      - ``rlb_top``, 16 chains, ``MAX_CHAIN_LENGTH`` 4, 1 channel, widths 16,
        2 domains, 1 group, 1 seed and 1 mask entry, APB master bound to the
        protocol, safety-manager inputs free
@@ -199,7 +201,10 @@ session is not covered.
        start is flagged ignored, ``ctl.start`` follows exactly one win, busy
        ends only with ``done`` or an abort, and a refused start shows ``done``
        and ``fail`` at *B* and holds them until the next win
-       (``session_start``)
+       (``session_start``; ``a_win_on_idle_request``,
+       ``a_start_once_per_win``, ``a_tie_to_sm``, ``a_tie_ignored``,
+       ``a_busy_ends_with_result``, ``a_refuse_at_b``,
+       ``a_refused_result_held``)
      - ``rlb_session_ctrl``, 2 domains, 1 seed entry, pattern count and the
        reseed and mask intervals up to 4 and every other field free, with
        ``sm_abort`` taken as a one-cycle pulse
@@ -209,18 +214,9 @@ session is not covered.
    * - A mask-table access completes within 8 wait states (5 by the design),
        any other register within 1, an accepted write reaches the RAM exactly
        once and a read never writes, a read returns the written bits, and a
-       session read always gets the RAM (``mask_port``)
+       session read always gets the RAM (``mask_port``; ``s_mask_wait_bound``,
+       ``s_one_wait_state``, ``a_write_once``, ``a_session_owns_port``)
      - ``rlb_top`` at the size of ``abort_idle`` with 2 mask entries
      - ``abc pdr``
      - unbounded
      - pass in 24 s
-
-The bound checkers carry the same properties in every simulation:
-``a_settle_every_capture``, ``a_shift_pulse_only``, ``a_margin_before_shift``
-and ``a_scan_en_stable_in_pulse`` (capture sequencer), ``a_abort_clear``,
-``a_abort_idle`` and ``a_clear_quiet_until_start`` (abort),
-``a_win_on_idle_request``, ``a_start_once_per_win``, ``a_tie_to_sm``,
-``a_tie_ignored``, ``a_busy_ends_with_result``, ``a_refuse_at_b`` and
-``a_refused_result_held`` (start arbitration), and ``s_mask_wait_bound``,
-``s_one_wait_state``, ``a_write_once`` and ``a_session_owns_port`` (mask-table
-port).
