@@ -91,6 +91,12 @@ Weaknesses
        cycle of the abort pulse ends the new session in its check cycle, with
        no ``done``. The port table allows only one-cycle pulses, so the
        ``session_start`` proof takes ``sm_abort`` as one.
+   * - Start arbitration in the top-level scoreboard
+     - Two deliberate faults, each applied to a copy of the RTL, pass their
+       top-level tests and are caught only by the bound assertions: an APB
+       start that wins while the block is busy (``top`` start_busy) and a
+       second ``ctl.start`` pulse in cycle *B* (``top`` abort_restart).
+       Neither changes anything those tests check.
    * - Proof harnesses
      - The proofs start from reset and never reset again. ``capture_scan_en``
        replaces the session controller with a model, and its lemmas read the
