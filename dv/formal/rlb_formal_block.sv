@@ -150,8 +150,7 @@ module rlb_formal_block #(
         abort_cleared <= abort_acted;
         win_delay <= {win_delay[0], dut.cfg_bus.shadow_load};
         quiet <= abort_cleared || (quiet && !win_delay[1]);
-        settled <= (abort_cleared && !dut.cfg_bus.shadow_load) ||
-            (settled && !dut.cfg_bus.shadow_load);
+        settled <= (abort_cleared || settled) && !dut.cfg_bus.shadow_load;
       end
     end
 
@@ -177,6 +176,7 @@ module rlb_formal_block #(
                            !dut.ctl_bus.sync_ready && !dut.ctl_bus.zero_guard));
 
         // Session state of every unit until the next winning start
+        // The idle state of each unit's state register encodes as zero.
         units_idle :
         assert (!settled || (dut.u_session_ctrl.state_q == '0 && !dut.u_session_ctrl.phase_active_q &&
                              dut.u_session_ctrl.tail_q == '0 &&
