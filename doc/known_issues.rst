@@ -107,6 +107,26 @@ Weaknesses
        pad bits and the bits held by uncaptured domains. The captured
        responses are not predicted, and the signature is computed from the
        observed ``chain_so``.
+   * - ``sm_abort`` held for more than one cycle
+     - The specification takes the first cycle of an ``sm_abort`` pulse as its
+       request, like ``sm_start``, but the session controller acts on every
+       cycle of it. With ``sm_abort`` high in cycles 1 and 2 and an
+       ``sm_start`` pulse in cycle 1, the start wins in cycle 2 and the second
+       cycle of the abort pulse ends the new session in its check cycle, with
+       no ``done``. The port table allows only one-cycle pulses, so the
+       ``session_start`` proof takes ``sm_abort`` as one.
+   * - Start arbitration in the top-level scoreboard
+     - Two deliberate faults, each applied to a copy of the RTL, pass their
+       top-level tests and are caught only by the bound assertions: an APB
+       start that wins while the block is busy (``top`` start_busy) and a
+       second ``ctl.start`` pulse in cycle *B* (``top`` abort_restart).
+       Neither changes anything those tests check.
+   * - Proof harnesses
+     - The proofs start from reset and never reset again. ``capture_scan_en``
+       replaces the session controller with a model, and its lemmas read the
+       sequencer's state and timer, so a new state encoding needs a harness
+       edit. ``abort_idle`` checks the pattern generator's sync wait, step
+       train and seed load, not its other internal flops.
    * - Reference model
      - One global instance, so a testbench cannot run two models at once. The
        model does not cover abort, APB or interrupt behaviour; the top-level

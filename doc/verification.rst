@@ -252,10 +252,13 @@ states the property as immediate assertions over registered state. You run all
 of them side by side with ``make formal``, or one with ``make formal-NAME``
 (for example ``make formal-ring_nonzero``). A file that covers several sizes
 runs each as an sby task in ``build/formal/NAME_TASK``, and the check passes
-only when every task ends with PASS.
+only when every task ends with PASS. The control harnesses hold ``rst_n`` low
+in their first cycle only, so a reset during a session is not covered, and the
+times are from one ``make formal`` run with two proofs at a time.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 30 10 10 20
 
    * - Property
      - Unit and size
@@ -288,6 +291,56 @@ only when every task ends with PASS.
      - smtbmc bitwuzla, k-induction
      - unbounded (induction length 5)
      - PASS
+   * - Every capture pulse of a domain comes at least ``SETTLE`` cycles after
+       its ``scan_en`` fell, a pulse with ``scan_en`` high is always a shift
+       pulse, ``scan_en`` is high for at least ``N`` + 3 cycles before a shift
+       pulse, and ``scan_en`` never changes in a cycle that pulses its clock
+       gate (``capture_scan_en``; ``a_settle_every_capture``,
+       ``a_shift_pulse_only``, ``a_margin_before_shift``,
+       ``a_scan_en_stable_in_pulse``)
+     - ``rlb_capture_seq`` with ``rlb_chain_if``, 2 domains, 16 chains, shift
+       length 1 to 4, every capture field free in its legal range. The
+       session controller is a model that loads the shadow two cycles before
+       ``ctl.start``, issues a phase from ``shift_ready`` or any later cycle,
+       and aborts in any cycle of a session. Three lemmas tie the settle count
+       to the sequencer timer.
+     - ``abc pdr``
+     - unbounded
+     - pass in 24 s
+   * - An abort that acts in its arbitration cycle *Q* + 1 shows in *Q* + 2, and
+       from *Q* + 3 until the next winning start the ports, the unit
+       interfaces and every unit's session state are idle
+       (``abort_idle``; ``a_abort_clear``, ``a_abort_idle``,
+       ``a_clear_quiet_until_start``)
+     - ``rlb_top``, 16 chains, ``MAX_CHAIN_LENGTH`` 4, 1 channel, widths 16,
+       2 domains, 1 group, 1 seed and 1 mask entry, APB master bound to the
+       protocol, safety-manager inputs free
+     - ``abc pdr``
+     - unbounded
+     - pass in 5 s
+   * - A start wins only on an idle block, ``sm_start`` takes a tie and the APB
+       start is flagged ignored, ``ctl.start`` follows exactly one win, busy
+       ends only with ``done`` or an abort, and a refused start shows ``done``
+       and ``fail`` at *B* and holds them until the next win
+       (``session_start``; ``a_win_on_idle_request``,
+       ``a_start_once_per_win``, ``a_tie_to_sm``, ``a_tie_ignored``,
+       ``a_busy_ends_with_result``, ``a_refuse_at_b``,
+       ``a_refused_result_held``)
+     - ``rlb_session_ctrl``, 2 domains, 1 seed entry, pattern count and the
+       reseed and mask intervals up to 4 and every other field free, with
+       ``sm_abort`` taken as a one-cycle pulse
+     - ``abc pdr``
+     - unbounded
+     - pass in 2 s
+   * - A mask-table access completes within 8 wait states (5 by the design),
+       any other register within 1, an accepted write reaches the RAM exactly
+       once and a read never writes, a read returns the written bits, and a
+       session read always gets the RAM (``mask_port``; ``s_mask_wait_bound``,
+       ``s_one_wait_state``, ``a_write_once``, ``a_session_owns_port``)
+     - ``rlb_top`` at the size of ``abort_idle`` with 2 mask entries
+     - ``abc pdr``
+     - unbounded
+     - pass in 24 s
 
 Ring harness
 ~~~~~~~~~~~~
