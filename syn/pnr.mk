@@ -12,7 +12,7 @@ PNR_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 
 pnr: $(addprefix pnr-,$(PNR_BUILDS))
 
-# Run the stock flow to the final layout, then check its reports
+# Run the stock flow to the final layout, then time it and check the route
 $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	@echo "[pnr] $* with the stock flow on $(PNR_CORES) cores, log in $(PNR_DIR)/$*.log"
 	@rm -rf $(foreach stage,results logs reports objects,$(PNR_DIR)/$(stage)/asap7/rlb_$*/$(PNR_VARIANT))
@@ -22,4 +22,11 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	  tail -n 20 $(PNR_DIR)/$*.log; echo "[pnr] FAIL $* in the flow"; exit 1; \
 	fi; \
 	echo "[pnr] $* flow took $$(($$(date +%s) - start)) s"
-	@$(PYTHON) scripts/pnr_check.py $(PNR_DIR) rlb_$* $(PNR_VARIANT)
+	@echo "[pnr] $* figures, log in $(PNR_DIR)/$*_report.log"
+	@if ! $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_rlb_layout \
+	  >$(PNR_DIR)/$*_report.log 2>&1; then \
+	  tail -n 20 $(PNR_DIR)/$*_report.log; echo "[pnr] FAIL $*"; \
+	  cat $(PNR_DIR)/reports/asap7/rlb_$*/$(PNR_VARIANT)/6_rlb_layout.rpt 2>/dev/null; exit 1; \
+	fi
+	@cat $(PNR_DIR)/reports/asap7/rlb_$*/$(PNR_VARIANT)/6_rlb_layout.rpt
+	@echo "[pnr] PASS $*"
