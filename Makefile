@@ -83,9 +83,10 @@ include dv/icarus/icarus.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
-# Synthesis and timing of the large build, outside CI
+# Synthesis, timing, layout and gate-level checks, outside CI
 include syn/syn.mk
 include syn/pnr.mk
+include dv/gate/gate.mk
 
 galois-check:
 	@$(CHECK) galois-check $(PYTHON) scripts/galois_check.py

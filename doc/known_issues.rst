@@ -15,7 +15,8 @@ Targets not yet met or measured
      - Status
    * - 533 MHz in ASAP7 after layout
      - ``make synth`` meets 533 MHz at both corners with an ideal clock and no
-       wire delay (worst setup slack +611.8 ps). No layout has been run, and
+       wire delay (worst setup slack +611.8 ps in the large build and
+       +564.2 ps in the small build). No layout has been run, and
        the hold margins before the clock tree are small (+13.7 ps at
        ``chain_so``). The start check in the session controller is the worst
        path between flops.
@@ -59,6 +60,17 @@ Weaknesses
        (small) and 8 (large), not from the full shift lengths.
    * - Reset during a deterministic session
      - Not tested.
+   * - Top-level tests from a random initial state
+     - ``make top-test`` starts every flop at zero, Verilator's default. Only
+       ``make gate-test`` runs the top-level testbench from random flop values
+       (``+verilator+rand+reset+2``), on the netlist and for one test. The
+       small build's ``lbist_random``, ``golden``, ``reset_mid_session`` and
+       ``registers`` (seed 1) pass on the RTL from random values when run by
+       hand, and the other tests have not been run that way.
+   * - Gate-level checks
+     - ``make gate-test`` runs on the small build only, for one test and one
+       seed, with zero-delay cell models. The large build's netlist has not
+       been simulated.
    * - Mutants m05 and m06
      - Waived, not proved. The shadow configuration (m05) is an output of the
        register file, so a unit-level equivalence proof fails by construction,

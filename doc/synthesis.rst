@@ -1,17 +1,21 @@
 Synthesis and timing
 ====================
 
-``make synth`` synthesizes the large build with the stock OpenROAD flow on the
-ASAP7 PDK and times the netlist. It reads the files of ``rtl/rlb_files.f``
-(without the checkers and without the behavioural RAM models of
-``dv/models/``) with the parameters of ``rtl/rlb_large.f`` and the top
-``rlb_top``. The flow's configuration is ``syn/config.mk``, the constraints are
-in ``syn/constraint.sdc``, and the timing report is written by
+``make synth`` synthesizes the large and the small build with the stock
+OpenROAD flow on the ASAP7 PDK and times each netlist. ``make synth-large`` and
+``make synth-small`` run one build. The flow reads the files of
+``rtl/rlb_files.f`` (without the checkers and without the behavioural RAM
+models of ``dv/models/``) with the parameters of ``rtl/rlb_large.f`` or
+``rtl/rlb_small.f`` and the top ``rlb_top``. The flow's configuration is
+``syn/config.mk``, which selects the build with ``RLB_BUILD``, the constraints
+are in ``syn/constraint.sdc``, and the timing report is written by
 ``syn/timing.tcl``. Everything the flow writes goes to ``build/syn/``, and the
-summary is ``build/syn/reports/asap7/rlb_large/base/1_synth_timing.rpt``. The
-target fails on any negative setup slack at the slow corner or hold slack at
-the fast corner, and also when the netlist has no mask-table macro or one of
-the path groups listed below finds no path.
+summary of a build is
+``build/syn/reports/asap7/rlb_<build>/base/1_synth_timing.rpt``. The target
+fails on any negative setup slack at the slow corner or hold slack at the fast
+corner. It also fails when the netlist does not hold exactly the number of
+mask-table macros that the build's parameters call for, or when one of the path
+groups listed below finds no path.
 
 You need the OpenROAD flow scripts in ``FLOW_HOME`` (``/opt/orfs/flow`` by
 default). The flow reads the RTL with its slang frontend, flattens the design,
@@ -34,6 +38,12 @@ platform has one view of the macro (0.7 V, 25 C), so the same macro timing is
 used at the slow and the fast corner: read data 218 ps after the clock, and
 50 ps of setup and of hold on every input. For a layout run the macros get a
 2 um halo, and the GDS check accepts their empty cells.
+
+The small build's table (64 entries of 64 bits) is 4,096 bits, which is within
+the limit that ``rlb_ram_sp`` keeps in flops, so its netlist has no macro and
+the flow reads no macro views. Its mask-table path groups start at the table's
+read flops and end at its words, and the address group ends at the read flops
+through the word select.
 
 Clock and ports
 ~~~~~~~~~~~~~~~
@@ -97,53 +107,75 @@ a ``BUFx2`` cell, and every output carries 2 fF.
 Results
 ~~~~~~~
 
-Measured by ``make synth`` on two cores. Synthesis took 140 s and timing
-33 s.
+Measured on two cores by ``make synth-large`` (synthesis 148 s, timing 47 s)
+and ``make synth-small`` (synthesis 105 s, timing 47 s), while other jobs
+shared the machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Figure
      - Large build
+     - Small build
    * - Standard cells
      - 66,691
+     - 43,747
    * - Flops
      - 10,922
+     - 8,811
    * - Macros (``fakeram7_64x256``)
      - 4
+     - 0
    * - Standard-cell area
      - 9,394 um\ :sup:`2`
+     - 6,505 um\ :sup:`2`
    * - Macro area
      - 6,224 um\ :sup:`2`
+     - 0
    * - Worst setup slack, slow corner
      - +611.8 ps
+     - +564.2 ps
    * - Failing setup endpoints, slow corner
+     - 0
      - 0
    * - Worst hold slack, fast corner
      - +13.7 ps
+     - +13.7 ps
    * - Failing hold endpoints, fast corner
+     - 0
      - 0
 
 .. list-table:: Flops per unit
    :header-rows: 1
 
    * - Unit
-     - Flops
+     - Large build
+     - Small build
    * - ``rlb_chain_if``
      - 2,100
+     - 157
    * - ``rlb_regfile``
      - 5,929
+     - 3,673
    * - ``rlb_pattern_gen``
      - 1,409
+     - 368
    * - ``rlb_compactor``
      - 1,140
+     - 4,301
    * - ``rlb_capture_seq``
+     - 128
      - 128
    * - ``rlb_session_ctrl``
      - 145
+     - 145
    * - ``rlb_misr``
      - 65
+     - 33
+   * - ``rlb_top``
+     - 6
+     - 6
 
 The worst setup path of the whole design is now a path between flops, the
 start check in the session controller. The flop-to-port paths of the outputs
@@ -225,47 +257,89 @@ clock pin and includes its 218 ps read.
    * - Mask read into the active mask register
      - 1,562.0
      - 3
-     - macro 0 ``rd_out`` to ``active_mask_q[255]``
+     - macro 3 ``rd_out`` to ``active_mask_q[959]``
    * - Mask read-modify-write (read data merged into write data)
-     - 1,529.9
+     - 1,530.6
      - 3
-     - macro 1 ``rd_out`` to macro 1 ``wd_in[111]``
+     - macro 0 ``rd_out`` to macro 0 ``wd_in[143]``
    * - Mask read into the register read data
-     - 1,389.1
+     - 1,412.9
      - 7
-     - macro 1 ``rd_out`` to ``rdata_q[15]``
+     - macro 3 ``rd_out`` to ``rdata[2]``
    * - Macro address and enables
      - 1,404.7
      - 5
-     - ``clear_q`` to macro 0 ``addr_in[0]``
+     - ``clear`` (``rlb_session_ctrl``) to macro 0 ``addr_in[0]``
    * - Ring step, between flops
-     - 1,246.2
-     - 13
-     - ``prpg_state[63]`` to ``prpg_state[63]``
+     - 1,282.2
+     - 12
+     - ``prpg_state[0]`` to ``prpg_state[0]``
    * - Injectors into the ring
-     - 1,308.6
-     - 11
-     - ``chan_q[0]`` to ``prpg_state[63]``
-   * - Ring into the phase shifter
-     - 1,242.4
+     - 1,366.9
      - 10
-     - ``prpg_state[63]`` to ``ps_data[701]``
+     - ``chan_q[0]`` to ``prpg_state[57]``
+   * - Ring into the phase shifter
+     - 1,269.1
+     - 10
+     - ``prpg_state[0]`` to ``ps_data[996]``
    * - Active mask into the compactor trees
      - 1,431.8
      - 8
-     - ``active_mask_q[128]`` to ``comp_data_q[0]``
+     - ``active_mask_q[176]`` to ``comp.data[0]``
    * - Unload flops into the compactor trees
      - 1,439.5
      - 7
-     - ``so_data[400]`` (``rlb_chain_if``) to ``comp_data_q[0]``
+     - ``so_data[544]`` (``rlb_chain_if``) to ``comp.data[0]``
    * - Hold at the macro inputs, fast corner
-     - +25.7
-     - 2
-     - ``wdata_q[15]`` to macro 0 ``wd_in[239]``
+     - +33.1
+     - 1
+     - ``access_state_q[1]`` to macro 0 ``we_in``
    * - Hold from the macro outputs, fast corner
      - +185.8
      - 2
-     - macro 0 ``rd_out`` to macro 0 ``wd_in[231]``
+     - macro 1 ``rd_out`` to macro 1 ``wd_in[167]``
+
+In the small build the worst path is the same start check, at +564.2 ps with
+27 cells, and the outputs into the CUT and the pads follow at +645.9 ps. Its
+compactor holds 4,301 flops, of which 4,096 are the mask table. The table's
+path groups are timed between flops, as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 8 48
+
+   * - Path group, small build
+     - Slack (ps)
+     - Depth
+     - Worst path
+   * - Table read flops into the active mask register
+     - 1,674.8
+     - 3
+     - ``read_data[32]`` to ``active_mask_q[32]``
+   * - Table read-modify-write
+     - 1,571.8
+     - 5
+     - ``read_data[63]`` to ``memory[55][63]``
+   * - Table read flops into the register read data
+     - 1,638.5
+     - 4
+     - ``read_data[42]`` to ``rdata[10]``
+   * - Address through the word select into the read flops
+     - 1,134.4
+     - 15
+     - ``clear`` (``rlb_session_ctrl``) to ``read_data[2]``
+   * - Ring step, between flops
+     - 1,298.9
+     - 10
+     - ``ring[41]`` to ``ring[0]``
+   * - Active mask into the compactor trees
+     - 1,528.7
+     - 6
+     - ``active_mask_q[12]`` to ``comp.data[0]``
+   * - Hold at the table words, fast corner
+     - +50.8
+     - 1
+     - ``memory[10][10]`` to itself
 
 Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,9 +352,54 @@ many of the 1,024 active-mask flops and compactor inputs, so their wires
 matter more than at any other path here, and a layout must time them again.
 The macro timing comes from one typical view and is not scaled to either
 corner. The hold margins at the ``chain_so`` inputs (+13.7 ps) and at the
-macro inputs (+25.7 ps against a 50 ps hold requirement) are small before the
+macro inputs (+33.1 ps against a 50 ps hold requirement) are small before the
 clock tree is built. OpenSTA warns (STA-1111) that the XOR, XNOR and
 half-adder arcs of the fast-corner library, which is a later release than the
 slow-corner one, do not match the slow corner's arcs, and (STA-1140) that the
 macro library is read a second time for the fast corner. Hold through those
 cells was not checked separately.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gate-test`` runs two checks on the small build's netlist,
+``build/syn/results/asap7/rlb_small/base/1_2_yosys.v``, with the platform's
+Verilog models of the RVT cells. It is not part of ``make ci``, and it stops
+with a message when ``make synth-small`` has not written the netlist. The
+netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` takes the name
+``rlb_top`` with the build's parameters, so the top-level testbench runs on the
+netlist as it is. The bound checkers are left out, because the units they bind
+to are flattened away, and every check of the test is made at the ports. The
+cell models have zero delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Check
+     - Result
+     - Time
+   * - Top-level test ``lbist_random``, seed 1, in Verilator, every flop
+       starting from a random value (``+verilator+rand+reset+2``): seven
+       sessions, the last with the model's signature as the golden value
+     - passes. ``scan_en``, ``cut_clk_en``, ``bist_active``, ``chan_out``,
+       the result ports and ``irq`` equal the model's in every cycle,
+       ``chain_si`` at every shift pulse, and every register read its
+       expected value. The last session passes with signature ``0x205e95ab``.
+     - 544 s to build, 74 s to 97 s to run
+   * - Reset from X in Icarus Verilog, with the platform's own flop tables:
+       ``rst_n`` low for one cycle, ``psel`` and ``penable`` low, the other
+       APB inputs, ``chan_in`` and ``chain_so`` left at X
+     - ``scan_en``, ``cut_clk_en``, ``bist_active``, ``done``, ``pass``,
+       ``fail``, ``irq``, ``pready``, ``pslverr`` and ``chan_out`` are 0 or 1
+       in each of the 64 cycles after reset. All 27 bits are X before the
+       first clock edge.
+     - 11 s to 12 s
+
+With the APB idle after reset, ``prdata`` is zero. ``chain_si`` stays X,
+because its flops have no reset and load only in a shift pulse. The interface
+specification defines ``chain_si`` only in shift-pulse cycles. Verilator reads the cell
+models' flop tables but not their timing checks. Icarus Verilog warns that it
+does not support ``ifnone`` with an edge-sensitive path, three times in the
+model of ``DFFASRHQNx1``, which the netlist does not use. Every flop of the
+netlist is ``DFFHQx4``.

@@ -1,7 +1,8 @@
 Verification
 ============
 
-The design is checked at four levels, all run by ``make ci``. Expected values
+The design is checked at the levels below, all but the gate-level checks run by
+``make ci``. Expected values
 come from the C reference model (``dv/model``), which is written from the
 interface specification, or from another independent implementation, never
 from the RTL.
@@ -44,6 +45,11 @@ from the RTL.
    * - Mutants
      - deliberate one-line RTL faults, each caught by a named test
      - ``make mutants``
+   * - Gate-level checks
+     - the small build's synthesized netlist with the platform's cell models
+       passes the top-level test ``lbist_random`` in Verilator, and leaves
+       reset from X with every control output known in Icarus Verilog
+     - ``make gate-test`` (outside CI, after ``make synth-small``)
 
 The top-level test list is ``dv/tests/cases/top_tests.list``. A line marked
 ``known`` is a listed known issue whose failure does not fail CI; the list has

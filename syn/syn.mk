@@ -1,33 +1,36 @@
-# Synthesis and timing of the large build
+# Synthesis and timing of the shipped builds
 
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := build/syn
+SYN_BUILDS := large small
 SYN_VARIANT := base
 SYN_STAGES := results logs reports objects
-SYN_REPORTS := $(SYN_DIR)/reports/asap7/rlb_large/$(SYN_VARIANT)
-SYN_FLOW := env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+SYN_REPORTS = $(SYN_DIR)/reports/asap7/rlb_$*/$(SYN_VARIANT)
+SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) \
-  FLOW_VARIANT=$(SYN_VARIANT) NUM_CORES=2
+  FLOW_VARIANT=$(SYN_VARIANT) NUM_CORES=2 RLB_BUILD=$*
 
-.PHONY: synth
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS))
+
+synth: $(addprefix synth-,$(SYN_BUILDS))
 
 # Run the stock flow from a clean folder, then time the netlist at both corners
-synth:
-	@echo "[synth] large build with the stock flow, log in $(SYN_DIR)/synth.log"
-	@rm -rf $(foreach stage,$(SYN_STAGES),$(SYN_DIR)/$(stage)/asap7/rlb_large/$(SYN_VARIANT))
+$(addprefix synth-,$(SYN_BUILDS)): synth-%:
+	@echo "[synth] $* build with the stock flow, log in $(SYN_DIR)/synth_$*.log"
+	@rm -rf $(foreach stage,$(SYN_STAGES),$(SYN_DIR)/$(stage)/asap7/rlb_$*/$(SYN_VARIANT))
 	@mkdir -p $(SYN_REPORTS)
 	@start=$$(date +%s); \
-	if ! timeout 3600 $(SYN_FLOW) synth >$(SYN_DIR)/synth.log 2>&1; then \
-	  tail -n 20 $(SYN_DIR)/synth.log; echo "[synth] FAIL in synthesis"; exit 1; \
+	if ! timeout 3600 $(SYN_FLOW) synth >$(SYN_DIR)/synth_$*.log 2>&1; then \
+	  tail -n 20 $(SYN_DIR)/synth_$*.log; echo "[synth] FAIL $* in synthesis"; exit 1; \
 	fi; \
 	echo "synth_seconds $$(($$(date +%s) - start))" >$(SYN_REPORTS)/synth_time.txt
-	@echo "[synth] timing at the slow and fast corners, log in $(SYN_DIR)/timing.log"
+	@echo "[synth] $* timing at the slow and fast corners, log in $(SYN_DIR)/timing_$*.log"
 	@start=$$(date +%s); \
 	if ! timeout 1800 $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
-	  RUN_LOG_NAME_STEM=synth_timing >$(SYN_DIR)/timing.log 2>&1; then \
-	  grep -v STA-1111 $(SYN_DIR)/timing.log | tail -n 20; echo "[synth] FAIL in timing"; \
+	  RUN_LOG_NAME_STEM=synth_timing >$(SYN_DIR)/timing_$*.log 2>&1; then \
+	  grep -v STA-1111 $(SYN_DIR)/timing_$*.log | tail -n 20; echo "[synth] FAIL $* in timing"; \
 	  cat $(SYN_REPORTS)/1_synth_timing.rpt 2>/dev/null; exit 1; \
 	fi; \
 	echo "timing_seconds $$(($$(date +%s) - start))" >>$(SYN_REPORTS)/synth_time.txt
 	@cat $(SYN_REPORTS)/synth_time.txt $(SYN_REPORTS)/1_synth_timing.rpt
-	@echo "[synth] PASS, reports in $(SYN_REPORTS)"
+	@echo "[synth] PASS $*, reports in $(SYN_REPORTS)"

@@ -172,11 +172,28 @@ proc focus_row { channel label delay corner args } {
     [logic_depth $path_end] [get_full_name [path_start $path_end]] [get_full_name [$path_end pin]]]
 }
 
+# Expect one macro per 256 chains where the table is over the 4,096 bits that
+# rlb_ram_sp keeps in flops
+set top_params [dict create {*}$::env(VERILOG_TOP_PARAMS)]
+set chains [dict get $top_params NUM_CHAINS]
+set mask_entries [dict get $top_params MASK_ENTRIES]
+set expected_macros [expr {$chains * $mask_entries > 4096 ? ($chains + 255) / 256 : 0}]
+
+# Time a table in flops from its read flops and into its words
+# The address of a flop table ends at the read flops, through the word select.
 set missing_paths 0
-set read_data [macro_pins $macros rd_out*]
-set write_data [macro_pins $macros wd_in*]
-set macro_controls [concat [macro_pins $macros addr_in*] [macro_pins $macros ce_in] \
-  [macro_pins $macros we_in]]
+if { $expected_macros > 0 } {
+  set table_kind macro
+  set read_data [macro_pins $macros rd_out*]
+  set write_data [macro_pins $macros wd_in*]
+  set macro_controls [concat [macro_pins $macros addr_in*] [macro_pins $macros ce_in] \
+    [macro_pins $macros we_in]]
+} else {
+  set table_kind "table flop"
+  set read_data [get_cells -quiet u_compactor.u_mask_table.*read_data*]
+  set write_data [get_cells -quiet u_compactor.u_mask_table.*memory*]
+  set macro_controls $read_data
+}
 set active_mask [get_cells -quiet u_compactor.active_mask_q*]
 # Yosys names the ring after prpg_state where the PRPG spans the whole ring
 set ring [get_cells -quiet {u_pattern_gen.ring* u_pattern_gen.prpg_state*}]
@@ -202,15 +219,15 @@ puts $out [format "%-40s %9s %6s %s" path slack depth "start -> end (worst bit)"
 focus_row $out "mask read to active mask" max WC -from $read_data -to $active_mask
 focus_row $out "mask read-modify-write" max WC -from $read_data -to $write_data
 focus_row $out "mask read to register read data" max WC -from $read_data -to $register_data
-focus_row $out "macro address and enables" max WC -to $macro_controls
+focus_row $out "$table_kind address and enables" max WC -to $macro_controls
 focus_row $out "ring step" max WC -from [all_registers] -to $ring
 focus_row $out "injectors into the ring" max WC -from $channel_flops -to $ring
 focus_row $out "ring to phase shifter" max WC -from $ring -to $phase_flops
 focus_row $out "start check into start_q" max WC -to $start_flops
 focus_row $out "active mask into compactor trees" max WC -from $active_mask -to $tree_flops
 focus_row $out "unload flops into compactor trees" max WC -from $unload_flops -to $tree_flops
-focus_row $out "hold at macro inputs" min BC -to [concat $macro_controls $write_data]
-focus_row $out "hold from macro outputs" min BC -from $read_data
+focus_row $out "hold at $table_kind inputs" min BC -to [concat $macro_controls $write_data]
+focus_row $out "hold from $table_kind outputs" min BC -from $read_data
 close $out
 
 # Keep the full paths for reading
@@ -233,9 +250,9 @@ report_checks -path_delay max -corner WC -from $active_mask -to $tree_flops \
 
 puts "rlb: wrote $report_file and $path_file"
 
-# Fail on a missing mask table or path group, which would otherwise read as a pass
-if { [llength $macros] == 0 || $missing_paths > 0 } {
-  puts "rlb: [llength $macros] macros and $missing_paths path groups with no path"
+# Fail on a wrong macro count or a missing path group, which would otherwise read as a pass
+if { [llength $macros] != $expected_macros || $missing_paths > 0 } {
+  puts "rlb: [llength $macros] macros for $expected_macros expected and $missing_paths path groups with no path"
   exit 1
 }
 

@@ -915,12 +915,16 @@ package rlb_tb_pkg;
     endfunction
 
     // Drive rst_n first and let the outputs settle before the rest of the cycle
+    // Cycle 0 is not ticked, and from a random initial state cut_clk_en can be
+    // high in it before the reset edge, so its CUT edges are taken as they come.
     task run();
+      @(negedge vif.clk);
+      for (int d = 0; d < build.num_domains; d++) enabled_cycles[d] = vif.cut_edges[d];
       forever begin
-        @(negedge vif.clk);
         vif.rst_n = !reset_at.exists(vif.cycle);
         #1;
         tick();
+        @(negedge vif.clk);
       end
     endtask
 

@@ -1,0 +1,133 @@
+// Gate-level reset from X
+
+`timescale 1ns / 10ps
+
+module tb_gate_reset;
+  localparam int NUM_CHAINS = 64;
+  localparam int NUM_CHANNELS = 4;
+  localparam int NUM_DOMAINS = 8;
+
+  // The reset takes effect at the end of its first low cycle, so one cycle is enough
+  parameter int RESET_CYCLES = 1;
+  parameter int CHECK_CYCLES = 64;
+
+  reg                        clk;
+  reg                        rst_n;
+  reg     [            15:0] paddr;
+  reg                        psel;
+  reg                        penable;
+  reg                        pwrite;
+  reg     [            31:0] pwdata;
+  reg     [             3:0] pstrb;
+  reg     [             2:0] pprot;
+  wire    [            31:0] prdata;
+  wire                       pready;
+  wire                       pslverr;
+  reg                        sm_start;
+  reg                        sm_abort;
+  reg     [NUM_CHANNELS-1:0] chan_in;
+  wire    [NUM_CHANNELS-1:0] chan_out;
+  wire    [  NUM_CHAINS-1:0] chain_si;
+  reg     [  NUM_CHAINS-1:0] chain_so;
+  wire    [ NUM_DOMAINS-1:0] scan_en;
+  wire    [ NUM_DOMAINS-1:0] cut_clk_en;
+  wire                       bist_active;
+  wire                       done;
+  wire                       pass;
+  wire                       fail;
+  wire                       irq;
+
+  integer                    errors;
+  integer                    cycle;
+
+  rlb_top u_dut (.*);
+
+  // Report one output that is not 0 or 1
+  task check_known(input [8*12-1:0] name, input [63:0] value, input integer width);
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
+        if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
+          if (errors < 20 && cycle > 0) begin
+            $display("[%0d] ERROR %0s[%0d] is %b", cycle, name, bit_index, value[bit_index]);
+          end
+          errors = errors + 1;
+        end
+      end
+    end
+  endtask
+
+  task check_outputs;
+    begin
+      check_known("scan_en", {56'd0, scan_en}, NUM_DOMAINS);
+      check_known("cut_clk_en", {56'd0, cut_clk_en}, NUM_DOMAINS);
+      check_known("bist_active", {63'd0, bist_active}, 1);
+      check_known("done", {63'd0, done}, 1);
+      check_known("pass", {63'd0, pass}, 1);
+      check_known("fail", {63'd0, fail}, 1);
+      check_known("irq", {63'd0, irq}, 1);
+      check_known("pready", {63'd0, pready}, 1);
+      check_known("pslverr", {63'd0, pslverr}, 1);
+      check_known("chan_out", {60'd0, chan_out}, NUM_CHANNELS);
+    end
+  endtask
+
+  always #5 clk = ~clk;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    clk = 1'b0;
+
+    // Leave the idle APB fields, the channels and the chains undriven
+    rst_n = (RESET_CYCLES == 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    sm_start = 1'b0;
+    sm_abort = 1'b0;
+    paddr = 'x;
+    pwrite = 1'bx;
+    pwdata = 'x;
+    pstrb = 'x;
+    pprot = 'x;
+    chan_in = 'x;
+    chain_so = 'x;
+    $display("[0] netlist from X, rst_n low for %0d cycle(s)", RESET_CYCLES);
+
+    // Require unknown outputs before the first edge, or the run would not start from X
+    #4;
+    check_outputs;
+    if (errors == 0) begin
+      $display("TEST FAILED gate_reset_x: the outputs are known before any clock edge");
+      $finish;
+    end
+    $display("[0] %0d output bits unknown before the first edge", errors);
+    errors = 0;
+
+    // Hold reset, then release it in the low phase
+    repeat (RESET_CYCLES) begin
+      @(posedge clk);
+      cycle = cycle + 1;
+    end
+    if (RESET_CYCLES > 0) @(negedge clk);
+    rst_n = 1'b1;
+    $display("[%0d] rst_n high, checking %0d cycles", cycle, CHECK_CYCLES);
+
+    // Check each cycle late in its low phase
+    repeat (CHECK_CYCLES) begin
+      #4;
+      check_outputs;
+      @(posedge clk);
+      cycle = cycle + 1;
+      @(negedge clk);
+    end
+
+    if (errors == 0) begin
+      $display("[%0d] every control output known, prdata %h, chain_si %h", cycle, prdata, chain_si);
+      $display("TEST PASSED gate_reset_x");
+    end else begin
+      $display("TEST FAILED gate_reset_x: %0d unknown output bits", errors);
+    end
+    $finish;
+  end
+endmodule

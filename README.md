@@ -70,7 +70,7 @@ and abort in-field runs with two pins.
 | `doc/design.rst` | units, their interfaces and pipeline contracts |
 | `doc/design_review.rst` | review findings with their fixes and covering tests |
 | `doc/verification.rst` | test levels, the reference model and the mutants |
-| `doc/synthesis.rst` | constraints and timing of the large build |
+| `doc/synthesis.rst` | constraints and timing of the large and small builds, gate-level checks |
 | `doc/coverage.rst` | the demonstration CUT, LBIST and top-up fault coverage |
 | `doc/known_issues.rst` | features not built, targets not met, weaknesses |
 | `sw/rlb_regs.h` | register offsets and fields for software |
@@ -92,7 +92,8 @@ elaboration of every build and the mutants, and ends with a line
 `N passed, N failed`. `make lint`, `make test`, `make elab` and `make mutants`
 run one group. `.ci/run` installs the Python packages into a virtual environment
 under `build/` and calls `make ci`. `make synth` (outside CI) needs the OpenROAD
-flow scripts in `FLOW_HOME`.
+flow scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs Icarus
+Verilog and the small build's netlist from `make synth-small`.
 
 ## Measured results
 
@@ -112,7 +113,9 @@ All figures come from the make target named beside them, on the current tree.
 | Stuck-at coverage of the demonstration CUT, LBIST alone, 8,192 patterns | 96.04% of 24,864 collapsed faults (target 90%) | `make coverage-lbist` (outside CI; CI runs a 2,000-fault sample) |
 | The same with deterministic top-up (171 patterns) | 100.00% of detectable faults (target 99%) | `make coverage-topup` (outside CI; CI runs the sample flow) |
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
-| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +611.8 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,691 cells, 10,922 flops | `make synth` (outside CI) |
+| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +611.8 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,691 cells, 10,922 flops | `make synth-large` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +564.2 ps (slow corner), worst hold slack +13.7 ps (fast corner), 43,747 cells, 8,811 flops | `make synth-small` (outside CI) |
+| Small-build netlist with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values; every control output known after reset from X | `make gate-test` (outside CI) |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 
 No layout has been run. `doc/synthesis.rst` gives the constraints and the worst
