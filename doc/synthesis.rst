@@ -365,7 +365,8 @@ Gate-level checks
 ``make gate-test`` runs two checks on the small build's netlist,
 ``build/syn/results/asap7/rlb_small/base/1_2_yosys.v``, with the platform's
 Verilog models of the RVT cells. It is not part of ``make ci``, and it stops
-with a message when ``make synth-small`` has not written the netlist. The
+with a message when ``make synth-small`` has not written the netlist or when
+the RTL or the flow configuration is newer than the netlist. The
 netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` takes the name
 ``rlb_top`` with the build's parameters, so the top-level testbench runs on the
 netlist as it is. The bound checkers are left out, because the units they bind
@@ -393,13 +394,16 @@ cell models have zero delay.
      - ``scan_en``, ``cut_clk_en``, ``bist_active``, ``done``, ``pass``,
        ``fail``, ``irq``, ``pready``, ``pslverr`` and ``chan_out`` are 0 or 1
        in each of the 64 cycles after reset. All 27 bits are X before the
-       first clock edge.
-     - 11 s to 12 s
+       first clock edge. Reads of ``ID`` and ``STATUS`` that follow return
+       their reset values.
+     - 9 s to 12 s
 
-With the APB idle after reset, ``prdata`` is zero. ``chain_si`` stays X,
-because its flops have no reset and load only in a shift pulse. The interface
-specification defines ``chain_si`` only in shift-pulse cycles. Verilator reads the cell
-models' flop tables but not their timing checks. Icarus Verilog warns that it
-does not support ``ifnone`` with an edge-sensitive path, three times in the
-model of ``DFFASRHQNx1``, which the netlist does not use. Every flop of the
-netlist is ``DFFHQx4``.
+The tests ``golden`` (seed 1) and ``lbist_random`` (seed 2) also pass on the
+netlist, run with ``make gate-sim GATE_TEST=golden GATE_SEED=1`` and
+``make gate-sim GATE_SEED=2``. With the APB idle after reset, ``prdata`` is
+zero. ``chain_si`` stays X, because its flops have no reset and load only in a
+shift pulse. The interface specification defines ``chain_si`` only in
+shift-pulse cycles. Verilator reads the cell models' flop tables but not their
+timing checks. Icarus Verilog warns that it does not support ``ifnone`` with an
+edge-sensitive path, three times in the model of ``DFFASRHQNx1``, which the
+netlist does not use. Every flop of the netlist is ``DFFHQx4``.

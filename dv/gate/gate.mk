@@ -26,6 +26,9 @@ gate-netlist:
 	@if [ ! -f $(GATE_NETLIST) ]; then \
 	  echo "[gate] FAIL no netlist at $(GATE_NETLIST), run make synth-small first"; exit 1; \
 	fi
+	@if [ -n "$$(find rtl/*.sv rtl/*.svh rtl/*.f syn/config.mk -newer $(GATE_NETLIST))" ]; then \
+	  echo "[gate] FAIL $(GATE_NETLIST) is older than the RTL, run make synth-small again"; exit 1; \
+	fi
 	@mkdir -p $(GATE_BUILD)
 	@sed 's/^module rlb_top(/module rlb_gate_netlist(/' $(GATE_NETLIST) >$(GATE_BUILD)/rlb_gate_netlist.v.new
 	@grep -q '^module rlb_gate_netlist(' $(GATE_BUILD)/rlb_gate_netlist.v.new || \

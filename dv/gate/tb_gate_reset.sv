@@ -72,6 +72,49 @@ module tb_gate_reset;
     end
   endtask
 
+  // Leave the APB idle with its other fields undriven
+  task apb_idle;
+    begin
+      psel = 1'b0;
+      penable = 1'b0;
+      paddr = 'x;
+      pwrite = 1'bx;
+      pwdata = 'x;
+      pstrb = 'x;
+      pprot = 'x;
+    end
+  endtask
+
+  // Read one register through APB and compare the completion with its reset value
+  task apb_read(input [15:0] address, input [31:0] expected);
+    begin
+      psel = 1'b1;
+      penable = 1'b0;
+      paddr = address;
+      pwrite = 1'b0;
+      pstrb = 4'h0;
+      pprot = 3'h0;
+      @(posedge clk);
+      cycle = cycle + 1;
+      @(negedge clk);
+      penable = 1'b1;
+      @(posedge clk);
+      cycle = cycle + 1;
+      @(negedge clk);
+      #4;
+      check_outputs;
+      if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== expected) begin
+        $display("[%0d] ERROR read 0x%03h: pready %b pslverr %b prdata %h, expected 1 0 %h", cycle,
+                 address, pready, pslverr, prdata, expected);
+        errors = errors + 1;
+      end
+      @(posedge clk);
+      cycle = cycle + 1;
+      @(negedge clk);
+      apb_idle;
+    end
+  endtask
+
   always #5 clk = ~clk;
 
   initial begin
@@ -81,16 +124,10 @@ module tb_gate_reset;
 
     // Leave the idle APB fields, the channels and the chains undriven
     rst_n = (RESET_CYCLES == 0);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_idle;
     sm_start = 1'b0;
     sm_abort = 1'b0;
-    paddr = 'x;
-    pwrite = 1'bx;
-    pwdata = 'x;
-    pstrb = 'x;
-    pprot = 'x;
-    chan_in = 'x;
+    chan_in  = 'x;
     chain_so = 'x;
     $display("[0] netlist from X, rst_n low for %0d cycle(s)", RESET_CYCLES);
 
@@ -124,9 +161,19 @@ module tb_gate_reset;
 
     if (errors == 0) begin
       $display("[%0d] every control output known, prdata %h, chain_si %h", cycle, prdata, chain_si);
+    end
+
+    // Read the ID and STATUS registers after the idle cycles
+    apb_read(16'h000, 32'h524C_4231);
+    apb_read(16'h024, 32'h0000_0000);
+    #4;
+    check_outputs;
+
+    if (errors == 0) begin
+      $display("[%0d] ID and STATUS read their reset values", cycle);
       $display("TEST PASSED gate_reset_x");
     end else begin
-      $display("TEST FAILED gate_reset_x: %0d unknown output bits", errors);
+      $display("TEST FAILED gate_reset_x: %0d errors", errors);
     end
     $finish;
   end
