@@ -407,3 +407,19 @@ shift-pulse cycles. Verilator reads the cell models' flop tables but not their
 timing checks. Icarus Verilog warns that it does not support ``ifnone`` with an
 edge-sensitive path, three times in the model of ``DFFASRHQNx1``, which the
 netlist does not use. Every flop of the netlist is ``DFFHQx4``.
+
+To show that the checks can fail, two deliberate test bugs were applied by hand
+to copies of the netlist under ``build/`` and run with the same testbenches.
+They are not part of ``make gate-test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Deliberate test bug
+     - Result
+   * - Data input of the MISR flop ``signature[10]`` inverted
+     - ``lbist_random`` seed 1 fails at the first signature read (cycle
+       2,850, ``SIG_LO`` ``0xd76f3b12`` for ``0x338d59fb``)
+   * - Flop of ``scan_en[3]`` fed from its own output, so reset cannot clear it
+     - the reset check fails with ``scan_en[3]`` at X in every checked cycle

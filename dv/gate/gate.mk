@@ -26,6 +26,9 @@ gate-netlist:
 	@if [ ! -f $(GATE_NETLIST) ]; then \
 	  echo "[gate] FAIL no netlist at $(GATE_NETLIST), run make synth-small first"; exit 1; \
 	fi
+	@if [ "$(words $(GATE_CELLS))" -lt 6 ]; then \
+	  echo "[gate] FAIL no ASAP7 RVT cell models in $(GATE_CELL_DIR)"; exit 1; \
+	fi
 	@if [ -n "$$(find rtl/*.sv rtl/*.svh rtl/*.f syn/config.mk -newer $(GATE_NETLIST))" ]; then \
 	  echo "[gate] FAIL $(GATE_NETLIST) is older than the RTL, run make synth-small again"; exit 1; \
 	fi
