@@ -177,8 +177,8 @@ shared the machine.
      - 6
      - 6
 
-The worst setup path of the whole design is now a path between flops, the
-start check in the session controller. The flop-to-port paths of the outputs
+In the large build the worst setup path is a path between flops, the start
+check in the session controller. The flop-to-port paths of the outputs
 into the CUT and the pads follow at +645.9 ps. The table lists the worst paths
 between flops at the slow corner, one for each pair of start and end
 registers. Logic depth counts the cells between the two flops.
