@@ -96,7 +96,12 @@ ctl_if
    * - ``clear``
      - session
      - pulse in *Q* + 2 of an abort; every datapath unit is idle from the next
-       cycle. ``clear`` wins over any other command in the same cycle
+       cycle. The session controller issues it alone: ``start``,
+       ``shift_go``, ``seed_load`` and ``pattern_step`` are low in its cycle,
+       and ``unload_en`` and ``capture_arm`` are already low. ``clear`` wins
+       over any other command in the same cycle, except at the hold-select
+       register, which only ``start`` and ``pattern_step`` change and every
+       ``start`` sets again
    * - ``shift_go``, ``unload_en``
      - session
      - ``shift_go`` in cycle *x* starts a shift phase whose first
@@ -120,6 +125,13 @@ ctl_if
      - session
      - step the hold-select register at the end of the cycle; issued in the
        cycle after ``last_adv``
+   * - ``warmup_lead``
+     - session
+     - the lead ``SETTLE + C + N - W·N`` of the shadow configuration
+       (``WARMUP_LEAD_WIDTH`` bits), from a flop; valid from *B* and stable to
+       the end of the session. The pattern generator reads it only in
+       deterministic mode, with the last ``shift_adv`` of a phase with
+       ``capture_arm`` (cycle *T*\ :sub:`p` - 1, no earlier than *B* + 5)
    * - ``zero_guard``
      - pattern
      - pulse when the zero guard fires
@@ -255,9 +267,11 @@ first pulse of S\ *p*, step *n* of pattern *p* ends cycle
 A step train is W + L strobes, ``N`` cycles apart, started by ``train_go``.
 ``train_go`` comes from the sync edge after ``N - 1`` cycles (in the edge cycle
 itself at ``N`` = 1) and from the lead counter for every later pattern. The
-lead ``SETTLE + C + N - W·N`` is computed from the shadow configuration in a
-three-stage pipeline. It is never negative in a running session because the
-start check refuses such a configuration.
+lead ``SETTLE + C + N - W·N`` comes registered from the session controller
+over ``ctl.warmup_lead`` (see Session controller below), so the pattern
+generator holds no copy of the capture-window and warm-up arithmetic. It is
+never negative in a running session because the start check refuses such a
+configuration.
 
 The last step of pattern *p* ends cycle *T*\ :sub:`p` - 3 and the first step of
 pattern *p* + 1 ends no earlier than *T*\ :sub:`p` + 1, so a reload never meets
@@ -298,6 +312,36 @@ evaluated as ``W > DECOMP_WIDTH`` or ``W·N > SETTLE + C + N``, which equals
 the rule on ``(W - 1)·N`` without a subtraction that could go below zero.
 Bit 9 applies only with ``MODE`` = 1.
 
+The same two sums give the pattern generator its lead to the first warm-up
+step, so the window and warm-up arithmetic is built once. ``warmup_span_q`` and
+``gap_span_q`` register ``W·N`` and ``SETTLE + C + N`` from the check's nets,
+and ``warmup_lead_q`` registers their difference one cycle later. The
+subtraction therefore runs between flops, and nothing follows the check's
+comparison on the check path. The shadow configuration is stable from *R* + 2
+to the end of the session, so the lead needs no enable:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Lead pipeline
+   * - *R* + 1
+     - ``shadow_load``; the shadow configuration loads at the end of the cycle
+   * - *R* + 2
+     - start check; ``warmup_span_q`` and ``gap_span_q`` load at the end of
+       the cycle
+   * - *R* + 3
+     - ``warmup_lead_q`` loads at the end of the cycle
+   * - *R* + 4 = *B*
+     - ``ctl.warmup_lead`` valid
+   * - *T*\ :sub:`0` - 1, at least *B* + 5
+     - first read by the pattern generator: the last ``shift_adv`` of S0, with
+       *Y* at least *B* + 1 and *F*\ :sub:`0` = *Y* + (``W`` + 1)·\ ``N`` + 4
+       at least *B* + 6
+
+The lead is thus valid at least five cycles before its first use, and is read
+again at every later *T*\ :sub:`p` - 1 of the same session.
+
 Interface changes
 ~~~~~~~~~~~~~~~~~
 
@@ -314,6 +358,11 @@ Interface changes
    * - ``ctl.capture_arm``
      - session
      - now also read by the pattern generator, with ``last_adv``
+   * - ``ctl.warmup_lead``
+     - session
+     - lead to the first warm-up step of the next pattern, loaded into the
+       pattern generator's lead counter with the last ``shift_adv`` of an armed
+       phase
    * - ``ctl.seed_load``
      - session
      - in deterministic mode also issued with ``shift_go`` when the next

@@ -218,6 +218,11 @@ cycle the access's *decision cycle*: a write takes effect at the end of its
 decision cycle, and a read returns the value that the register holds during
 its decision cycle.
 
+A setup cycle in the decision cycle of an access, or in a wait state of a
+mask-table access, breaks the APB protocol. The block ignores it: the open
+access completes as it was addressed, with one completion cycle, and the
+transfer that the setup cycle began is not performed.
+
 An access is refused with ``pslverr`` high, and a refused write changes
 nothing, in these cases:
 

@@ -15,12 +15,12 @@ Targets not yet met or measured
      - Status
    * - 533 MHz in ASAP7 after layout
      - ``make synth`` meets 533 MHz at both corners with an ideal clock and no
-       wire delay (worst setup slack +611.8 ps). No layout has been run, and
+       wire delay (worst setup slack +601.3 ps). No layout has been run, and
        the hold margins before the clock tree are small (+13.7 ps at
        ``chain_so``). The start check in the session controller is the worst
        path between flops.
    * - Size of the large build
-     - ``make synth`` maps the large build to 66,691 cells, above the plan's
+     - ``make synth`` maps the large build to 66,395 cells, above the plan's
        estimate of 30,000 to 40,000. The signature history and the chain
        interface flops account for most of the difference. A layout would run
        unit by unit or at reduced sizes.
@@ -66,10 +66,14 @@ Weaknesses
        of m06 passed before the signature history was added to the session
        controller and is undecided after 300 s since.
    * - APB protocol violations
-     - A master that starts a new setup phase while a mask-table access is
-       pending can read an out-of-range mask word, which is X in four-state
-       simulation at builds with 32 or fewer chains. The APB protocol excludes
-       this.
+     - No CI test drives a master that breaks the APB protocol, because the
+       APB checker asserts the master's protocol in every simulation. The
+       block ignores a setup cycle in the decision cycle of an access or in a
+       wait state of a mask-table access (interface specification, APB port).
+       A four-state probe at 32 and 64 chains checked this once: before the
+       change such a setup phase made the pending mask-table access read an
+       out-of-range word (X) or write another entry with the new transfer's
+       data, and after it the open access completed as addressed.
    * - Demonstration CUT and its fault model
      - The CUT maps to 6,025 gates, above the planned 5,000. The fault list
        leaves out clock nets, the scan path and the wrapper cells, and MISR

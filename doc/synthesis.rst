@@ -97,8 +97,8 @@ a ``BUFx2`` cell, and every output carries 2 fF.
 Results
 ~~~~~~~
 
-Measured by ``make synth`` on two cores. Synthesis took 140 s and timing
-33 s.
+Measured by ``make synth`` on two cores of a machine that was running other
+jobs. Synthesis took 682 s and timing 48 s.
 
 .. list-table::
    :header-rows: 1
@@ -107,17 +107,17 @@ Measured by ``make synth`` on two cores. Synthesis took 140 s and timing
    * - Figure
      - Large build
    * - Standard cells
-     - 66,691
+     - 66,395
    * - Flops
-     - 10,922
+     - 10,914
    * - Macros (``fakeram7_64x256``)
      - 4
    * - Standard-cell area
-     - 9,394 um\ :sup:`2`
+     - 9,361 um\ :sup:`2`
    * - Macro area
      - 6,224 um\ :sup:`2`
    * - Worst setup slack, slow corner
-     - +611.8 ps
+     - +601.3 ps
    * - Failing setup endpoints, slow corner
      - 0
    * - Worst hold slack, fast corner
@@ -135,13 +135,13 @@ Measured by ``make synth`` on two cores. Synthesis took 140 s and timing
    * - ``rlb_regfile``
      - 5,929
    * - ``rlb_pattern_gen``
-     - 1,409
+     - 1,374
    * - ``rlb_compactor``
      - 1,140
    * - ``rlb_capture_seq``
      - 128
    * - ``rlb_session_ctrl``
-     - 145
+     - 172
    * - ``rlb_misr``
      - 65
 
@@ -160,55 +160,60 @@ registers. Logic depth counts the cells between the two flops.
      - Start
      - End
      - Unit
-   * - 611.8
-     - 24
-     - ``cfg.cfg[281]``
-     - ``causes_q[9]`` (``warmup``)
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 615.1
-     - 24
-     - ``cfg.cfg[281]``
-     - ``seed_load``
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 618.6
+   * - 601.3
      - 24
      - ``cfg.cfg[279]``
      - ``start``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 808.0
-     - 20
-     - ``lead_count[0]``
+   * - 602.2
+     - 24
+     - ``cfg.cfg[279]``
+     - ``seed_load``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 602.9
+     - 24
+     - ``cfg.cfg[279]``
+     - ``causes_q[9]`` (``warmup``)
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 703.5
+     - 22
+     - ``cfg.cfg[279]``
+     - ``gap_span_q[7]``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 819.2
+     - 22
+     - ``lead_count[1]``
      - ``shift_left[10]``
      - ``rlb_pattern_gen``
-   * - 952.1
+   * - 903.1
      - 18
-     - ``addr_q[15]``
-     - ``seed_table[0][398]``
+     - ``addr_q[10]``
+     - ``seed_table[0][185]``
      - ``rlb_regfile``
-   * - 960.9
-     - 16
-     - ``cfg.cfg[281]``
-     - ``capture_cycles[5]``
-     - ``rlb_regfile`` to ``rlb_pattern_gen``
-   * - 966.0
-     - 19
-     - ``addr_q[15]``
-     - ``staging[80]``
-     - ``rlb_regfile``
-   * - 986.5
-     - 15
-     - ``interval_left_q[1]``
-     - ``interval_left_q[23]``
+   * - 905.2
+     - 20
+     - ``busy_q``
+     - ``phase_index_q[24]``
      - ``rlb_session_ctrl``
+   * - 913.0
+     - 18
+     - ``addr_q[10]``
+     - ``seed_table[0][217]``
+     - ``rlb_regfile``
 
 The start check is the longest logic in the block. In the check cycle the
 shadowed domain enables are counted, the count is multiplied by the pulses per
 domain and the gaps by the stagger gap, the settle time and shift divider are
 added, and the sum is compared with the warm-up span (itself a product of the
 warm-up and the shift divider). The result sets ``causes_q``, ``start_q`` and
-the first seed load. It leaves about a third of the cycle. The same
-capture-length arithmetic is registered in ``rlb_pattern_gen`` for the lead to
-the first warm-up step, at +960.9 ps.
+the first seed load. It leaves about a third of the cycle. The lead to the
+first warm-up step registers the check's two sums in ``gap_span_q`` and
+``warmup_span_q`` (+703.5 ps) and subtracts them one cycle later, so no net on
+the check's worst path drives a flop of the lead. The pattern generator has no
+copy of this arithmetic. Subtracting in the check cycle instead was measured at
++551.6 ps for the check. The check's slack moves by about 10 ps from one
+synthesis to the next with changes elsewhere in the block: a change to the
+register file's APB setup logic alone moved it from +611.8 ps to +603.7 ps.
 
 The paths through the mask table, the ring and the compactor are given below,
 each as the worst path of its group. A path from a macro starts at the macro's
@@ -225,47 +230,47 @@ clock pin and includes its 218 ps read.
    * - Mask read into the active mask register
      - 1,562.0
      - 3
-     - macro 0 ``rd_out`` to ``active_mask_q[255]``
+     - macro 3 ``rd_out`` to ``active_mask_q[1023]``
    * - Mask read-modify-write (read data merged into write data)
-     - 1,529.9
+     - 1,530.6
      - 3
-     - macro 1 ``rd_out`` to macro 1 ``wd_in[111]``
+     - macro 1 ``rd_out`` to macro 1 ``wd_in[167]``
    * - Mask read into the register read data
-     - 1,389.1
+     - 1,412.7
      - 7
-     - macro 1 ``rd_out`` to ``rdata_q[15]``
+     - macro 2 ``rd_out`` to ``rdata_q[0]``
    * - Macro address and enables
-     - 1,404.7
+     - 1,407.8
      - 5
      - ``clear_q`` to macro 0 ``addr_in[0]``
    * - Ring step, between flops
-     - 1,246.2
-     - 13
-     - ``prpg_state[63]`` to ``prpg_state[63]``
+     - 1,190.2
+     - 12
+     - ``prpg_state[26]`` to ``prpg_state[0]``
    * - Injectors into the ring
-     - 1,308.6
+     - 1,289.3
      - 11
-     - ``chan_q[0]`` to ``prpg_state[63]``
+     - ``chan_q[4]`` to ``prpg_state[0]``
    * - Ring into the phase shifter
-     - 1,242.4
+     - 1,257.2
      - 10
-     - ``prpg_state[63]`` to ``ps_data[701]``
+     - ``prpg_state[2]`` to ``ps_data[225]``
    * - Active mask into the compactor trees
      - 1,431.8
      - 8
-     - ``active_mask_q[128]`` to ``comp_data_q[0]``
+     - ``active_mask_q[544]`` to ``comp_data_q[0]``
    * - Unload flops into the compactor trees
      - 1,439.5
      - 7
-     - ``so_data[400]`` (``rlb_chain_if``) to ``comp_data_q[0]``
+     - ``so_data[128]`` (``rlb_chain_if``) to ``comp_data_q[0]``
    * - Hold at the macro inputs, fast corner
-     - +25.7
-     - 2
-     - ``wdata_q[15]`` to macro 0 ``wd_in[239]``
+     - +33.1
+     - 1
+     - ``access_state_q[1]`` to macro 0 ``we_in``
    * - Hold from the macro outputs, fast corner
      - +185.8
      - 2
-     - macro 0 ``rd_out`` to macro 0 ``wd_in[231]``
+     - macro 2 ``rd_out`` to macro 2 ``wd_in[15]``
 
 Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,7 +283,7 @@ many of the 1,024 active-mask flops and compactor inputs, so their wires
 matter more than at any other path here, and a layout must time them again.
 The macro timing comes from one typical view and is not scaled to either
 corner. The hold margins at the ``chain_so`` inputs (+13.7 ps) and at the
-macro inputs (+25.7 ps against a 50 ps hold requirement) are small before the
+macro inputs (+33.1 ps against a 50 ps hold requirement) are small before the
 clock tree is built. OpenSTA warns (STA-1111) that the XOR, XNOR and
 half-adder arcs of the fast-corner library, which is a later release than the
 slow-corner one, do not match the slow corner's arcs, and (STA-1140) that the

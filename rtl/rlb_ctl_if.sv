@@ -24,6 +24,10 @@ interface rlb_ctl_if #(
   // Deterministic mode: first shift step after the sync event
   logic sync_ready;
 
+  // Deterministic mode: lead SETTLE + C + N - W·N from the last pulse of a pattern to the
+  // first warm-up step of the next
+  logic [rlb_pkg::WARMUP_LEAD_WIDTH-1:0] warmup_lead;
+
   modport session(
       output start,
       output clear,
@@ -33,6 +37,7 @@ interface rlb_ctl_if #(
       output seed_load,
       output seed_index,
       output pattern_step,
+      output warmup_lead,
       input shift_ready,
       input zero_guard,
       input sync_ready
@@ -49,6 +54,7 @@ interface rlb_ctl_if #(
       input seed_load,
       input seed_index,
       input pattern_step,
+      input warmup_lead,
       output zero_guard,
       output sync_ready
   );

@@ -23,16 +23,12 @@ module rlb_pattern_gen #(
   localparam int HOLD_WIDTH = $bits(HOLD_SELECT_INIT);
   localparam bit WIDE_RING = DECOMP_WIDTH > PRPG_WIDTH;
   localparam logic [DECOMP_WIDTH-1:0] GUARD_STATE = ZERO_GUARD_STATE[DECOMP_WIDTH-1:0];
-  // The lead to the first warm-up step is at most SETTLE + C + N = 400 cycles
-  localparam int LEAD_WIDTH = 9;
 
   typedef logic [DECOMP_WIDTH-1:0] ring_t;
   typedef logic [SHIFT_DIV_WIDTH-1:0] divider_t;
   typedef logic [WARMUP_WIDTH-1:0] warmup_t;
   typedef logic [SHIFT_LENGTH_WIDTH-1:0] length_t;
-  typedef logic [LEAD_WIDTH-1:0] lead_t;
-  typedef logic [WARMUP_SPAN_WIDTH-1:0] span_t;
-  typedef logic [CAPTURE_LENGTH_WIDTH-1:0] capture_t;
+  typedef logic [WARMUP_LEAD_WIDTH-1:0] lead_t;
 
   // Check the build
   if (PRPG_WIDTH < POLY_MIN_DEGREE || PRPG_WIDTH > POLY_MAX_DEGREE) begin : g_bad_prpg
@@ -115,35 +111,6 @@ module rlb_pattern_gen #(
     end
   end
 
-  // Work out the lead from the last pulse to the first warm-up step
-  // The first warm-up step of pattern p + 1 comes SETTLE + C + N + 1 - W·N cycles after
-  // the last pulse of pattern p. The start check refuses a warm-up that does not fit,
-  // so the difference is never negative in a running session.
-  capture_t capture_cycles;
-  span_t warmup_span;
-  span_t gap_span;
-  lead_t lead;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      capture_cycles <= '0;
-      warmup_span <= '0;
-      gap_span <= '0;
-      lead <= '0;
-    end else begin
-      capture_cycles <= capture_length(
-          MAX_DOMAINS'(cfg.cfg.domain_en[NUM_DOMAINS-1:0]),
-          cfg.cfg.pulses,
-          cfg.cfg.stagger,
-          cfg.cfg.gap
-      );
-      warmup_span <= span_t'(warmup) * (span_t'(shift_div) + span_t'(1));
-      gap_span <= span_t'(cfg.cfg.settle) + span_t'(capture_cycles) + span_t'(shift_div) +
-          span_t'(1);
-      lead <= lead_t'(gap_span - warmup_span);
-    end
-  end
-
   // Register the channels
   logic [NUM_CHANNELS-1:0] chan_q;
   logic chan0_prev;
@@ -190,6 +157,10 @@ module rlb_pattern_gen #(
   end
 
   // Time the warm-up of the next pattern from the last pulse of this one
+  // The first warm-up step of pattern p + 1 comes SETTLE + C + N + 1 - W·N cycles after
+  // the last pulse of pattern p. The lead SETTLE + C + N - W·N comes registered from the
+  // session controller. It is valid from B, stable through the session, and never negative
+  // in a running session, because the start check refuses a warm-up that does not fit.
   logic  next_event;
   logic  next_reload;
   logic  lead_wait;
@@ -208,7 +179,7 @@ module rlb_pattern_gen #(
       next_reload <= next_event;
       if (next_event) begin
         lead_wait  <= 1'b1;
-        lead_count <= lead;
+        lead_count <= ctl.warmup_lead;
       end else if (sync_event && shift_div != '0) begin
         lead_wait  <= 1'b1;
         lead_count <= lead_t'(shift_div) - lead_t'(1);
@@ -441,8 +412,6 @@ module rlb_pattern_gen #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_select <= HOLD_SELECT_INIT;
-    end else if (ctl.clear) begin
-      hold_select <= hold_select;
     end else if (ctl.start) begin
       hold_select <= HOLD_SELECT_INIT;
     end else if (ctl.pattern_step) begin

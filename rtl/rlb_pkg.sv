@@ -33,9 +33,11 @@ package rlb_pkg;
   localparam int POLY_SELECT_WIDTH = 2;
   localparam int WEIGHT_CODE_WIDTH = 2;
 
-  // Deterministic-mode timing widths: C is at most 137, and W·N at most 1,016
+  // Deterministic-mode timing widths: C is at most 137, W·N at most 1,016, and the lead
+  // SETTLE + C + N - W·N to the first warm-up step at most 400
   localparam int CAPTURE_LENGTH_WIDTH = 8;
   localparam int WARMUP_SPAN_WIDTH = 10;
+  localparam int WARMUP_LEAD_WIDTH = 9;
 
   // Register map
   localparam int APB_ADDR_WIDTH = 16;

@@ -232,6 +232,7 @@ module rlb_regfile
     logic mask;
   } reg_hit_t;
 
+  logic                                       setup;
   logic                                       decision;
   logic                                       write_q;
   logic         [APB_ADDR_WIDTH-1:WORD_SHIFT] addr_q;
@@ -279,21 +280,27 @@ module rlb_regfile
   logic                                       error_q;
   logic         [             WORD_WIDTH-1:0] rdata_q;
 
+  // Take a setup cycle only while no access is open
+  // A setup cycle in the decision cycle of an access or while a mask-table access waits
+  // breaks the APB protocol. It is ignored, so the open access completes as addressed and
+  // the mask port keeps its request until the answer.
+  assign setup = psel && !penable && !decision && !mask_pending;
+
   // Mark the decision cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decision <= 1'b0;
       write_q  <= 1'b0;
     end else begin
-      decision <= psel && !penable;
-      if (psel && !penable) write_q <= pwrite;
+      decision <= setup;
+      if (setup) write_q <= pwrite;
     end
   end
 
   // Capture the request at setup
   // The history index has its own flops, so the table's read mux does not load the decode.
   always_ff @(posedge clk) begin
-    if (psel && !penable) begin
+    if (setup) begin
       addr_q <= paddr[APB_ADDR_WIDTH-1:WORD_SHIFT];
       wdata_q <= pwdata;
       strb_q <= pstrb;

@@ -40,6 +40,7 @@ module rlb_session_ctrl #(
   typedef logic [rlb_pkg::WARMUP_WIDTH-1:0] warmup_t;
   typedef logic [rlb_pkg::CAPTURE_LENGTH_WIDTH-1:0] capture_t;
   typedef logic [rlb_pkg::WARMUP_SPAN_WIDTH-1:0] span_t;
+  typedef logic [rlb_pkg::WARMUP_LEAD_WIDTH-1:0] lead_t;
   typedef rlb_pkg::weight_e weight_t;
   typedef logic [rlb_pkg::HIST_COUNT_WIDTH-1:0] hist_count_t;
 
@@ -190,6 +191,28 @@ module rlb_session_ctrl #(
     causes.mask_en = cfg.cfg.mask_en && ((cfg.cfg.mask_interval == '0) ||
         (cfg.cfg.mask_count == '0) || (cfg.cfg.mask_count > MASK_COUNT_MAX));
     causes.warmup = deterministic && ((cfg.cfg.warmup > WARMUP_MAX) || (warmup_span > gap_span));
+  end
+
+  // Register the lead to the first warm-up step for the pattern generator
+  // The lead SETTLE + C + N - W·N is taken from the check's two sums and subtracted one
+  // stage later, so no logic is added behind the check's comparison. The shadow
+  // configuration loads at the end of R + 1 and then holds for the whole session, so the
+  // lead is valid from R + 4 = B. The pattern generator first reads it at the last strobe
+  // of S0, no earlier than B + 5.
+  span_t warmup_span_q;
+  span_t gap_span_q;
+  lead_t warmup_lead_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      warmup_span_q <= '0;
+      gap_span_q <= '0;
+      warmup_lead_q <= '0;
+    end else begin
+      warmup_span_q <= warmup_span;
+      gap_span_q <= gap_span;
+      warmup_lead_q <= lead_t'(gap_span_q - warmup_span_q);
+    end
   end
 
   // Follow the chain interface's strobes through the running phase
@@ -496,6 +519,7 @@ module rlb_session_ctrl #(
   assign ctl.seed_load = seed_load_q;
   assign ctl.seed_index = seed_entry_q;
   assign ctl.pattern_step = pattern_step_q;
+  assign ctl.warmup_lead = warmup_lead_q;
 
   assign stat.busy = busy_q;
   assign stat.done = done_q;

@@ -88,6 +88,23 @@ module tb_pattern_gen #(
   assign scan_bus.so_data = '0;
   assign scan_bus.so_valid = 1'b0;
 
+  // Drive the lead to the first warm-up step as the specification states it,
+  // SETTLE + C + N - W·N with C from the package function, apart from the session
+  // controller's arithmetic
+  function automatic int spec_warmup_lead(int settle, int window, int shift_div, int warmup);
+    int n = shift_div + 1;
+    return settle + window + n - warmup * n;
+  endfunction
+
+  assign ctl_bus.warmup_lead = rlb_pkg::WARMUP_LEAD_WIDTH'(spec_warmup_lead(
+      int'(cfg_bus.cfg.settle),
+      int'(rlb_pkg::capture_length(
+          cfg_bus.cfg.domain_en, cfg_bus.cfg.pulses, cfg_bus.cfg.stagger, cfg_bus.cfg.gap
+      )),
+      int'(cfg_bus.cfg.shift_div),
+      int'(cfg_bus.cfg.warmup)
+  ));
+
   // Clock and cycle count
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -112,7 +112,7 @@ All figures come from the make target named beside them, on the current tree.
 | Stuck-at coverage of the demonstration CUT, LBIST alone, 8,192 patterns | 96.04% of 24,864 collapsed faults (target 90%) | `make coverage-lbist` (outside CI; CI runs a 2,000-fault sample) |
 | The same with deterministic top-up (171 patterns) | 100.00% of detectable faults (target 99%) | `make coverage-topup` (outside CI; CI runs the sample flow) |
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
-| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +611.8 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,691 cells, 10,922 flops | `make synth` (outside CI) |
+| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +601.3 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,395 cells, 10,914 flops | `make synth` (outside CI) |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 
 No layout has been run. `doc/synthesis.rst` gives the constraints and the worst
