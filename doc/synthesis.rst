@@ -192,55 +192,60 @@ registers. Logic depth counts the cells between the two flops.
      - Start
      - End
      - Unit
-   * - 611.8
-     - 24
-     - ``cfg.cfg[281]``
-     - ``causes_q[9]`` (``warmup``)
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 615.1
-     - 24
-     - ``cfg.cfg[281]``
-     - ``seed_load``
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 618.6
+   * - 601.3
      - 24
      - ``cfg.cfg[279]``
      - ``start``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 808.0
-     - 20
-     - ``lead_count[0]``
+   * - 602.2
+     - 24
+     - ``cfg.cfg[279]``
+     - ``seed_load``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 602.9
+     - 24
+     - ``cfg.cfg[279]``
+     - ``causes_q[9]`` (``warmup``)
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 703.5
+     - 22
+     - ``cfg.cfg[279]``
+     - ``gap_span_q[7]``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 819.2
+     - 22
+     - ``lead_count[1]``
      - ``shift_left[10]``
      - ``rlb_pattern_gen``
-   * - 952.1
+   * - 903.1
      - 18
-     - ``addr_q[15]``
-     - ``seed_table[0][398]``
+     - ``addr_q[10]``
+     - ``seed_table[0][185]``
      - ``rlb_regfile``
-   * - 960.9
-     - 16
-     - ``cfg.cfg[281]``
-     - ``capture_cycles[5]``
-     - ``rlb_regfile`` to ``rlb_pattern_gen``
-   * - 966.0
-     - 19
-     - ``addr_q[15]``
-     - ``staging[80]``
-     - ``rlb_regfile``
-   * - 986.5
-     - 15
-     - ``interval_left_q[1]``
-     - ``interval_left_q[23]``
+   * - 905.2
+     - 20
+     - ``busy_q``
+     - ``phase_index_q[24]``
      - ``rlb_session_ctrl``
+   * - 913.0
+     - 18
+     - ``addr_q[10]``
+     - ``seed_table[0][217]``
+     - ``rlb_regfile``
 
 The start check is the longest logic in the block. In the check cycle the
 shadowed domain enables are counted, the count is multiplied by the pulses per
 domain and the gaps by the stagger gap, the settle time and shift divider are
 added, and the sum is compared with the warm-up span (itself a product of the
 warm-up and the shift divider). The result sets ``causes_q``, ``start_q`` and
-the first seed load. It leaves about a third of the cycle. The same
-capture-length arithmetic is registered in ``rlb_pattern_gen`` for the lead to
-the first warm-up step, at +960.9 ps.
+the first seed load. It leaves about a third of the cycle. The lead to the
+first warm-up step registers the check's two sums in ``gap_span_q`` and
+``warmup_span_q`` (+703.5 ps) and subtracts them one cycle later, so no net on
+the check's worst path drives a flop of the lead. The pattern generator has no
+copy of this arithmetic. Subtracting in the check cycle instead was measured at
++551.6 ps for the check. The check's slack moves by about 10 ps from one
+synthesis to the next with changes elsewhere in the block: a change to the
+register file's APB setup logic alone moved it from +611.8 ps to +603.7 ps.
 
 The paths through the mask table, the ring and the compactor are given below,
 each as the worst path of its group. A path from a macro starts at the macro's
@@ -267,7 +272,7 @@ clock pin and includes its 218 ps read.
      - 7
      - macro 3 ``rd_out`` to ``rdata[2]``
    * - Macro address and enables
-     - 1,404.7
+     - 1,407.8
      - 5
      - ``clear`` (``rlb_session_ctrl``) to macro 0 ``addr_in[0]``
    * - Ring step, between flops
