@@ -135,7 +135,7 @@ used.
      - APB4 response
    * - ``sm_start``, ``sm_abort``
      - in
-     - safety-manager requests, one-cycle pulses
+     - safety-manager requests, taken on their rising edges
    * - ``chan_in``
      - in, ``NUM_CHANNELS``
      - scan-in channels from the pads (used in deterministic mode)
@@ -200,7 +200,9 @@ which ``rst_n`` is low. From the next cycle until ``rst_n`` rises, ``pready``,
 ``sm_abort`` and APB transfers are ignored in every cycle in which ``rst_n`` is
 low. Every register takes
 its reset value. The cycle after ``rst_n`` rises is a normal cycle, so an APB
-setup phase or an ``sm_start`` pulse in that cycle is served. An APB access
+setup phase or an ``sm_start`` pulse in that cycle is served. An ``sm_start``
+or ``sm_abort`` that is high in that cycle is a request there, whatever it was
+during the reset. An APB access
 whose setup cycle falls in reset is never completed, so the APB master (the
 TAP bridge) must be reset together with ``rst_n``.
 
@@ -786,7 +788,8 @@ Aborting a session
 ~~~~~~~~~~~~~~~~~~
 
 An abort request comes from a write of one to ``CTRL.ABORT`` or a pulse on
-``sm_abort``. Its request cycle *Q* is defined like *R*, and it is arbitrated in
+``sm_abort``. Its request cycle *Q* is defined like *R*, so a pulse held for
+several cycles is one request, and it is arbitrated in
 cycle *Q* + 1. An abort while the block is not busy does nothing. An abort that
 is arbitrated while the block is busy ends the session:
 
@@ -958,6 +961,14 @@ to pattern *p*, unloaded in S(*p* + 1), is masked with mask entry
 one. A masked chain contributes zero to its channel, whatever it carries, so
 an X on it never reaches ``chan_out`` or the MISR. A reseed and a mask change
 may fall on the same pattern boundary.
+
+Masking acts on the unloaded bits only. With two or more capture pulses, or
+with staggered domains, an X captured in one pulse can travel through the CUT
+into other cells before the last pulse of the window. The mask of a pattern
+must therefore cover every chain that can capture an X in any pulse of its
+window, or the X sources must be bounded in the CUT. The block cannot detect a
+pattern that breaks this rule, and such a pattern gives an unpredictable
+signature and so a fail.
 
 The mask table is a RAM that is not reset, so you must write every entry that a
 session uses. Mask-table accesses take a variable number of wait states, at

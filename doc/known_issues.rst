@@ -38,10 +38,13 @@ Weaknesses
    * - Item
      - Description
    * - X inside one capture window
-     - Masking gates a chain at the compactor. With two or more capture pulses,
-       or staggered domains, an X captured on a masked chain can reach an
-       unmasked chain through the CUT's logic within the same window. No shift
-       length prevents it. ``top`` mask_x uses one simultaneous pulse.
+     - An X captured on a masked chain can reach an unmasked chain through the
+       CUT within a window of two or more pulses, or of staggered domains.
+       The specification (Masking) makes the masks of such patterns cover
+       every chain that can capture an X in the window. This is a rule for the
+       pattern set, not a fault of the block: a pattern that breaks it fails
+       its session and neither corrupts the block's state nor hangs it.
+       ``top`` mask_x uses one simultaneous pulse.
    * - Phase-shifter separation at small PRPG widths
      - The shipped builds have no two chains within MAX_CHAIN_LENGTH shifts of
        each other for any polynomial. At PRPG_WIDTH 32 with 2,048 chains some
@@ -59,15 +62,6 @@ Weaknesses
    * - Deterministic linear map check
      - ``galois`` takes the deterministic map from builds with LONGEST_CHAIN 12
        (small) and 8 (large), not from the full shift lengths.
-   * - Deterministic seed copy without reset
-     - ``pattern_seed`` in the pattern generator has no reset, while its zero
-       flag resets to zero. A deterministic start without ``seed_load`` would
-       let the sync event load the ring from the unreset copy, past the zero
-       guard. With ``PRPG_WIDTH`` and ``DECOMP_WIDTH`` 16, a start in cycle 1
-       without ``seed_load``, a sync edge in cycle 4 and a copy holding zero
-       give an all-zero ring in cycle 5. The session controller always loads a
-       seed with a start, which ``a_start_seed_load`` checks and
-       ``make formal-ring_nonzero`` assumes.
    * - Sizes of the formal proofs
      - The response proofs run at 16 to 130 chains, ``MISR_WIDTH`` 16 and two
        mask entries, and the ring proof at 16 chains. Larger sizes are checked
@@ -108,10 +102,6 @@ Weaknesses
        it reads the cycle count before the count's update at the same edge.
        Requests are placed through the APB master's decision cycle and the
        safety-manager schedule, which are exact.
-   * - ``sm_start`` high across the end of a reset
-     - The specification does not say whether an ``sm_start`` that is high in
-       the last reset cycle and in the cycle after it is a request. No test
-       drives it.
    * - Zero guard on a load at the top level
      - A zero seed in use is refused by the start check, so the top-level tests
        fire the guard only on ring steps. The cycle in which
@@ -123,14 +113,6 @@ Weaknesses
        pad bits and the bits held by uncaptured domains. The captured
        responses are not predicted, and the signature is computed from the
        observed ``chain_so``.
-   * - ``sm_abort`` held for more than one cycle
-     - The specification takes the first cycle of an ``sm_abort`` pulse as its
-       request, like ``sm_start``, but the session controller acts on every
-       cycle of it. With ``sm_abort`` high in cycles 1 and 2 and an
-       ``sm_start`` pulse in cycle 1, the start wins in cycle 2 and the second
-       cycle of the abort pulse ends the new session in its check cycle, with
-       no ``done``. The port table allows only one-cycle pulses, so the
-       ``session_start`` proof takes ``sm_abort`` as one.
    * - Start arbitration in the top-level scoreboard
      - Two deliberate faults, each applied to a copy of the RTL, pass their
        top-level tests and are caught only by the bound assertions: an APB

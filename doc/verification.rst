@@ -353,13 +353,15 @@ Ring harness
 
 The ring harness plays the session controller within the unit contract. The
 shadow configuration changes only between sessions and never in the cycle
-before a start, every start comes with ``seed_load``, and ``shift_adv``,
-``pattern_step`` and later seed loads come only inside a session. Reset,
-``clear``, ``chan_in``, ``seed_data`` (zero included), ``capture_arm``, every
-configuration value and the timing of every strobe are free, so loads,
-deterministic reloads and steps in both modes are all reached. The seed load with every start is required because
-the deterministic seed copy has no reset. ``a_start_seed_load`` checks it in
-simulation.
+before a start, every LBIST start comes with ``seed_load``, and
+``shift_adv``, ``pattern_step`` and later seed loads come only inside a
+session. A deterministic start may come without ``seed_load``, which the
+session controller never issues, so the proof also covers a reload from a seed
+copy that was never written: the copy is not reset, and its zero flag resets to
+one. Reset, ``clear``, ``chan_in``, ``seed_data`` (zero included),
+``capture_arm``, every configuration value and the timing of every strobe are
+free, so loads, deterministic reloads and steps in both modes are all reached.
+``a_start_seed_load`` checks in simulation that every start loads a seed.
 
 Response miters
 ~~~~~~~~~~~~~~~
@@ -439,8 +441,12 @@ tasks that fail.
        sessions and fails on its model comparison, and top-level sessions
        never load a zero LBIST seed
    * - ``rlb_session_ctrl``: a deterministic start without ``seed_load``
-     - not seen, because the harness assumes the seed load
+     - not seen, because the ring stays nonzero (the harness allows such
+       starts)
      - ``a_start_seed_load`` and ``a_ring_nonzero``, ``top`` det_session 1
+   * - ``rlb_pattern_gen``: the zero flag of the seed copy resets to zero
+     - ring_nonzero FAIL in ring16 (the only task run)
+     - not run in simulation
    * - ``rlb_compactor``: chain 0 is never masked
      - mask_isolation FAIL, both tasks
      - ``a_masked_gated`` and ``a_masked_parity``, ``top`` mask_all 1

@@ -284,9 +284,10 @@ module rlb_pattern_gen #(
     end
   end
 
+  // Mark the copy as zero until a seed is taken, because the copy itself is not reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pattern_seed_zero <= 1'b0;
+      pattern_seed_zero <= 1'b1;
     end else if (seed_pending && det) begin
       pattern_seed_zero <= cfg.seed_data == '0;
     end

@@ -61,25 +61,31 @@ module rlb_session_ctrl #(
   } state_e;
 
   // Request input flops
-  // sm_start is taken on its rising edge, so a pulse held too long is still one request.
+  // The safety-manager pins are taken on their rising edges, so a pulse held too long is
+  // still one request.
   logic sm_start_q;
   logic sm_start_prev_q;
   logic sm_abort_q;
+  logic sm_abort_prev_q;
   logic sm_start_edge;
+  logic sm_abort_edge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sm_start_q <= 1'b0;
       sm_start_prev_q <= 1'b0;
       sm_abort_q <= 1'b0;
+      sm_abort_prev_q <= 1'b0;
     end else begin
       sm_start_q <= sm_start;
       sm_start_prev_q <= sm_start_q;
       sm_abort_q <= sm_abort;
+      sm_abort_prev_q <= sm_abort_q;
     end
   end
 
   assign sm_start_edge = sm_start_q & ~sm_start_prev_q;
+  assign sm_abort_edge = sm_abort_q & ~sm_abort_prev_q;
 
   // Session state
   state_e state_q;
@@ -124,7 +130,7 @@ module rlb_session_ctrl #(
 
   // An abort acts only on a busy block, so an idle abort never stops a start
   assign start_request = sm_start_edge | stat.apb_start;
-  assign abort_request = sm_abort_q | stat.apb_abort;
+  assign abort_request = sm_abort_edge | stat.apb_abort;
   assign abort_win = abort_request & busy_q;
   assign start_win = start_request & ~busy_q;
   assign start_ignored = (start_request & busy_q) | (sm_start_edge & stat.apb_start);

@@ -122,6 +122,7 @@ module rlb_formal_block #(
   if (PROVE_ABORT) begin : g_abort
     // Find the aborts that act, in their arbitration cycle Q + 1
     logic sm_abort_q;
+    logic sm_abort_prev;
     logic abort_acted;
     logic abort_cleared;
     logic quiet;
@@ -131,12 +132,15 @@ module rlb_formal_block #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         sm_abort_q <= 1'b0;
+        sm_abort_prev <= 1'b0;
       end else begin
         sm_abort_q <= sm_abort;
+        sm_abort_prev <= sm_abort_q;
       end
     end
 
-    assign abort_acted = (sm_abort_q || dut.stat_bus.apb_abort) && dut.stat_bus.busy;
+    assign abort_acted = ((sm_abort_q && !sm_abort_prev) || dut.stat_bus.apb_abort) &&
+        dut.stat_bus.busy;
 
     // Hold quiet from Q + 3 until a later start reaches its ctl.start cycle
     // settled also ends at the winning start, because the units leave idle from then on.

@@ -19,6 +19,7 @@ module rlb_formal_ring #(
     input logic                                         finish,
     input logic                                         clear,
     input logic                                         seed_load,
+    input logic                                         start_seed_load,
     input logic                  [SEED_INDEX_WIDTH-1:0] seed_index,
     input logic                  [    DECOMP_WIDTH-1:0] seed_data,
     input logic                                         pattern_step,
@@ -105,7 +106,9 @@ module rlb_formal_ring #(
 
   assign ctl_bus.start = start;
   assign ctl_bus.clear = clear;
-  assign ctl_bus.seed_load = start || (in_session && seed_load);
+  // A deterministic start may come without a seed load, which the controller never issues
+  assign ctl_bus.seed_load = (start && (cfg_q.mode == MODE_LBIST || start_seed_load)) ||
+      (in_session && seed_load);
   assign ctl_bus.seed_index = seed_index;
   assign ctl_bus.pattern_step = in_session && pattern_step;
   assign ctl_bus.capture_arm = capture_arm;

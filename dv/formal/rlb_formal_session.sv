@@ -87,15 +87,6 @@ module rlb_formal_session
     assume (staging.mask_interval <= INTERVAL_WIDTH'(PATTERN_LIMIT));
   end
 
-  // Take sm_abort as the one-cycle pulse of the port table
-  logic sm_abort_prev;
-
-  always_ff @(posedge clk) sm_abort_prev <= rst_n && sm_abort;
-
-  always_comb begin
-    if (sm_abort_prev) assume (!sm_abort);
-  end
-
   // Load the shadow as the register file does
   session_cfg_t shadow;
 
@@ -123,6 +114,7 @@ module rlb_formal_session
   logic sm_start_q;
   logic sm_start_prev;
   logic sm_abort_q;
+  logic sm_abort_prev_q;
   logic sm_edge;
   logic start_request;
   logic abort_request;
@@ -132,16 +124,18 @@ module rlb_formal_session
       sm_start_q <= 1'b0;
       sm_start_prev <= 1'b0;
       sm_abort_q <= 1'b0;
+      sm_abort_prev_q <= 1'b0;
     end else begin
       sm_start_q <= sm_start;
       sm_start_prev <= sm_start_q;
       sm_abort_q <= sm_abort;
+      sm_abort_prev_q <= sm_abort_q;
     end
   end
 
   assign sm_edge = sm_start_q && !sm_start_prev;
   assign start_request = sm_edge || apb_start;
-  assign abort_request = sm_abort_q || apb_abort;
+  assign abort_request = (sm_abort_q && !sm_abort_prev_q) || apb_abort;
 
   // Track each winning start to its decision cycle B
   // refuse_rule holds the refusal causes that need no seed or warm-up arithmetic.

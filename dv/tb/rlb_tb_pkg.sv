@@ -171,6 +171,7 @@ package rlb_tb_pkg;
     bit cur_sm_start;
     bit cur_sm_abort;
     bit sm_start_prev;
+    bit sm_abort_prev;
 
     // Current or last session
     bit sess_valid;
@@ -815,6 +816,7 @@ package rlb_tb_pkg;
       last_ignored = -100;
       start_ignored_at.delete();
       sm_start_prev = 0;
+      sm_abort_prev = 0;
       sig_captured = 0;
       sig_captured_known = 1;
       {pend_apb_start, pend_apb_abort, pend_sm_start, pend_sm_abort} = 0;
@@ -914,10 +916,11 @@ package rlb_tb_pkg;
       vif.sm_abort = sm_abort_at.exists(c);
       drive_channels(c);
 
-      // A start request is a rising edge of sm_start
+      // Safety-manager requests are rising edges
       cur_sm_start = vif.sm_start && !sm_start_prev;
       sm_start_prev = vif.sm_start;
-      cur_sm_abort = vif.sm_abort;
+      cur_sm_abort = vif.sm_abort && !sm_abort_prev;
+      sm_abort_prev = vif.sm_abort;
 
       check_outputs(c);
 

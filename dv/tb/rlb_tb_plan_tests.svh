@@ -656,6 +656,53 @@ class rlb_tb_plan_tests extends rlb_tb_infield_tests;
     write(ADDR_WARMUP, 0);
   endtask
 
+  // Hold sm_abort for several cycles, which is one request acting in its first cycle only
+  task test_sm_abort_held();
+    session_cfg_t cfg = default_cfg();
+    longint request;
+    bit slverr;
+    cfg.pattern_count = 2;
+    run_session(cfg);
+    cfg.golden = final_signature;
+    program_cfg(cfg);
+
+    note("sm_abort high for three cycles from an sm_start, APB start in the second: one session runs");
+    request = vif.cycle + 3;
+    for (int n = 0; n < 3; n++) sm_abort_pulse(request + longint'(n));
+    sm_start_pulse(request);
+    apb_write(ADDR_CTRL, 32'h1, 4'hF, request + 1, slverr);
+    wait_until(request + 3);
+    if (sess_r != request || sess_aborted || !sess_from_sm) begin
+      fail("the sm_start beside a held sm_abort was not served");
+    end
+    wait_session_end();
+    read_results();
+    require_result(1, "session beside a held sm_abort");
+
+    note("sm_abort high for four cycles in a session: it aborts once, and a start after it runs");
+    write(ADDR_IRQ_STATUS, 32'h7F);
+    start_apb(request);
+    wait_until(sess_r + 3);
+    request = mid_session();
+    for (int n = 0; n < 4; n++) sm_abort_pulse(request + longint'(n));
+    wait_until(request + 3);
+    if (!sess_aborted) fail("a held sm_abort did not act");
+    start_apb(request);
+    wait_until(sess_r + 3);
+    if (sess_aborted) fail("the start after a held sm_abort was aborted");
+    wait_session_end();
+    read_results();
+    require_result(1, "session after a held sm_abort");
+
+    note("sm_start high in the last reset cycle and the first cycle after it: a request there");
+    request = vif.cycle + 6;
+    reset_pulse(request - 3, 3);
+    sm_start_pulse(request - 1);
+    sm_start_pulse(request);
+    wait_until(request + 3);
+    if (sess_r != request) fail("an sm_start held across the end of a reset was not a request");
+  endtask
+
   virtual task run_more(string test, output bit found);
     super.run_more(test, found);
     if (found) return;
@@ -669,6 +716,7 @@ class rlb_tb_plan_tests extends rlb_tb_infield_tests;
       "plan_capture": test_plan_capture();
       "plan_warmup": test_plan_warmup();
       "plan_zero_guard": test_plan_zero_guard();
+      "sm_abort_held": test_sm_abort_held();
       default: found = 0;
     endcase
   endtask
