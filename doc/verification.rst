@@ -334,7 +334,7 @@ times are from one ``make formal`` run with two proofs at a time.
        ``a_refused_result_held``)
      - ``rlb_session_ctrl``, 2 domains, 1 seed entry, pattern count and the
        reseed and mask intervals up to 4 and every other field free, with
-       ``sm_abort`` taken as a one-cycle pulse
+       ``sm_start`` and ``sm_abort`` free
      - ``abc pdr``
      - unbounded
      - pass in 2 s
