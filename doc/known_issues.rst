@@ -66,13 +66,6 @@ Weaknesses
      - The response proofs run at 16 to 130 chains, ``MISR_WIDTH`` 16 and two
        mask entries, and the ring proof at 16 chains. Larger sizes are checked
        by the simulation assertions only.
-   * - Top-level tests from a random initial state
-     - ``make top-test`` starts every flop at zero, Verilator's default. Only
-       ``make gate-test`` runs the top-level testbench from random flop values
-       (``+verilator+rand+reset+2``), on the netlist and for one test. The 51
-       lines of the small build in the test list pass on the RTL from random
-       values when run by hand, and the other builds have not been run that
-       way.
    * - Gate-level checks
      - ``make gate-test`` runs on the small build only, for one test and one
        seed, with zero-delay cell models. The large build's netlist has not

@@ -51,7 +51,10 @@ from the RTL.
        reset from X with every control output known in Icarus Verilog
      - ``make gate-test`` (outside CI, after ``make synth-small``)
 
-The top-level tests also reset the block in mid-session and in mid-access with
+Every top-level and unit test starts the flops of the design from random
+values drawn from its seed (``+verilator+rand+reset+2``), so a test fails when
+the block relies on an initial value. The top-level tests also reset the block
+in mid-session and in mid-access with
 requests that the reset must ignore, and place aborts and second starts in the
 cycles around a snapshot and at both ends of the busy window.
 

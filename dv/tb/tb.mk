@@ -8,6 +8,9 @@ TB_BUILD_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 
 TB_TIMEOUT ?= 600
 
+# Start every flop of the design from a random value drawn from the test's seed
+TB_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$2
+
 # Register header layer: compiled against the shipped header, read by the header test
 HEADER_DIR := dv/header
 HEADER_INCLUDE ?= sw
@@ -63,7 +66,7 @@ TB_PARAMS_fold4096 := $(TB_CORNER) -GNUM_CHAINS=100 -GMAX_CHAIN_LENGTH=4096 \
   -GLONGEST_CHAIN=4096 -GNUM_CHANNELS=32 -GPRPG_WIDTH=17 -GDECOMP_WIDTH=17 -GMISR_WIDTH=16 \
   -GNUM_DOMAINS=8 -GNUM_GROUPS=32 -GSEED_ENTRIES=16 -GMASK_ENTRIES=64
 
-TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_top --build-jobs 2 \
+TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_top --build-jobs 2 --x-initial unique \
   -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(TB_DIR) +incdir+$(HEADER_DIR)
 
 # The header must compile as plain C99 with every warning an error
@@ -96,4 +99,4 @@ top-test:
 	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) | xargs -P $(TB_JOBS) -L 1 sh -c \
 	  'known=""; [ "$$3" = known ] && known=--known; \
 	  out=$$($(CHECK) $$known top-$$0-$$1-$$2 timeout $(TB_TIMEOUT) build/tb_$$0/Vtb_top \
-	  +test=$$1 +seed=$$2); echo $$out; grep -h "^PERIOD" build/logs/top-$$0-$$1-$$2.log || true'
+	  +test=$$1 +seed=$$2 $(TB_RANDOM_INIT)); echo $$out; grep -h "^PERIOD" build/logs/top-$$0-$$1-$$2.log || true'

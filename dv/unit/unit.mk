@@ -2,7 +2,7 @@
 
 UNIT_DIR := dv/unit
 UNIT_JOBS ?= 2
-UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(UNIT_JOBS) -O2 \
+UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(UNIT_JOBS) -O2 --x-initial unique \
   -CFLAGS -O1 +incdir+rtl $(UNIT_DIR)/unit.vlt
 UNIT_SHARED := rtl/rlb_pkg.sv rtl/rlb_cfg_if.sv rtl/rlb_ctl_if.sv rtl/rlb_scan_if.sv
 
@@ -63,7 +63,8 @@ unit-$(1): $(MODEL_LIB)
 	@$(CHECK) unit-$(1)-build $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  build/unit_$(1)/Vtb
 	@$(foreach t,$(2),$(CHECK) $(call unit_known_flag,$(1)/$(t)) unit-$(1)-$(t) \
-	  timeout 900 build/unit_$(1)/Vtb +TEST=$(t) +SEED=$(UNIT_SEED);)
+	  timeout 900 build/unit_$(1)/Vtb +TEST=$(t) +SEED=$(UNIT_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(UNIT_SEED);)
 endef
 
 UNIT_SEED ?= 1

@@ -123,9 +123,12 @@ module rlb_session_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sm_start_edge && apb_start |-> event_start_ignored);
 
+  // A reset also ends a session, so the check skips the first cycle after one
   a_busy_ends_with_result :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       busy
+  ) && $past(
+      rst_n
   ) |-> $rose(
       done
   ) || $past(
