@@ -547,6 +547,7 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
   endtask
 
   `include "rlb_tb_header_test.svh"
+  `include "rlb_tb_cover_tests.svh"
 
   virtual task run_more(string test, output bit found);
     super.run_more(test, found);
@@ -560,7 +561,7 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
       "hist_abort_edge": test_hist_abort_edge();
       "corner": test_corner();
       "header": test_header();
-      default: found = 0;
+      default: run_cover_test(test, found);
     endcase
   endtask
 endclass

@@ -82,7 +82,8 @@ $(addprefix tb-build-,$(TB_BUILDS)): tb-build-%: build/tb_%/Vtb_top
 
 build/tb_%/Vtb_top: $(TB_DEPS)
 	@mkdir -p build/tb_$*
-	timeout 900 $(VERILATOR) $(TB_VFLAGS) $(TB_CFLAGS_$*) $(TB_PARAMS_$*) -f rtl/checkers/rlb_checkers.f \
+	timeout 900 $(VERILATOR) $(TB_VFLAGS) $(COVERAGE_VFLAGS) $(TB_CFLAGS_$*) $(TB_PARAMS_$*) \
+	  -f rtl/checkers/rlb_checkers.f \
 	  $(MODEL_PKG) $(TB_SOURCES) $(abspath $(MODEL_LIB)) $(HEADER_LIB) --Mdir build/tb_$* -o Vtb_top \
 	  >build/tb_$*/build.log 2>&1 || (tail -n 30 build/tb_$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: \($(TB_DIR)\|dv/cut\|$(HEADER_DIR)\)/' build/tb_$*/build.log
@@ -93,7 +94,8 @@ top-test:
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(HEADER_LIB)
 	@echo $(TB_BUILDS) | tr ' ' '\n' | xargs -P $(TB_BUILD_JOBS) -I{} sh -c \
 	  'out=$$($(CHECK) top-build-{} $(MAKE) --no-print-directory build/tb_{}/Vtb_top); echo "$$out"'
+	@mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/top-*.dat
 	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) | xargs -P $(TB_JOBS) -L 1 sh -c \
 	  'known=""; [ "$$3" = known ] && known=--known; \
 	  out=$$($(CHECK) $$known top-$$0-$$1-$$2 timeout $(TB_TIMEOUT) build/tb_$$0/Vtb_top \
-	  +test=$$1 +seed=$$2); echo $$out; grep -h "^PERIOD" build/logs/top-$$0-$$1-$$2.log || true'
+	  +test=$$1 +seed=$$2 $(call coverage_file,top-$$0-$$1-$$2)); echo $$out; grep -h "^PERIOD" build/logs/top-$$0-$$1-$$2.log || true'

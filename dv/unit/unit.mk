@@ -7,7 +7,8 @@ UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(UNIT_JOBS) -O2 \
 UNIT_SHARED := rtl/rlb_pkg.sv rtl/rlb_cfg_if.sv rtl/rlb_ctl_if.sv rtl/rlb_scan_if.sv
 
 # Checkers of a unit and the bind file, where they exist
-unit_checkers = $(wildcard rtl/checkers/rlb_$(1)_checker.sv) $(wildcard rtl/checkers/rlb_bind.sv)
+unit_checkers = $(wildcard rtl/checkers/rlb_$(1)_checker.sv) $(wildcard rtl/checkers/rlb_$(1)_cover.sv) \
+  $(wildcard rtl/checkers/rlb_bind.sv)
 
 # Pattern generator builds: NUM_CHAINS NUM_CHANNELS PRPG_WIDTH DECOMP_WIDTH NUM_GROUPS SEED_ENTRIES
 PATTERN_BUILDS := pattern_small pattern_large pattern_w16 pattern_g1
@@ -45,13 +46,13 @@ unit-build: $(foreach b,$(PATTERN_BUILDS),build/unit_$(b)/Vtb) \
 
 build/unit_pattern_%/Vtb: $(PATTERN_SOURCES) $(MODEL_LIB) $(UNIT_DIR)/unit.vlt
 	@mkdir -p $(@D) && rm -f $@
-	timeout 1200 $(VERILATOR) $(UNIT_VFLAGS) --top-module tb_pattern_gen \
+	timeout 1200 $(VERILATOR) $(UNIT_VFLAGS) $(COVERAGE_VFLAGS) --top-module tb_pattern_gen \
 	  $(call pattern_gparams,pattern_$*) --Mdir $(@D) -o Vtb $(PATTERN_SOURCES) $(MODEL_LIB) \
 	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 
 build/unit_capture_%/Vtb: $(CAPTURE_SOURCES) $(MODEL_LIB) $(UNIT_DIR)/unit.vlt
 	@mkdir -p $(@D) && rm -f $@
-	timeout 1200 $(VERILATOR) $(UNIT_VFLAGS) --top-module tb_capture_seq \
+	timeout 1200 $(VERILATOR) $(UNIT_VFLAGS) $(COVERAGE_VFLAGS) --top-module tb_capture_seq \
 	  -GNUM_DOMAINS=$(PARAMS_capture_$*) --Mdir $(@D) -o Vtb $(CAPTURE_SOURCES) $(MODEL_LIB) \
 	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 
@@ -62,8 +63,10 @@ define unit_run
 unit-$(1): $(MODEL_LIB)
 	@$(CHECK) unit-$(1)-build $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  build/unit_$(1)/Vtb
+	@mkdir -p $$(COVERAGE_DATA) && rm -f $$(COVERAGE_DATA)/unit-$(1)-*.dat
 	@$(foreach t,$(2),$(CHECK) $(call unit_known_flag,$(1)/$(t)) unit-$(1)-$(t) \
-	  timeout 900 build/unit_$(1)/Vtb +TEST=$(t) +SEED=$(UNIT_SEED);)
+	  timeout 900 build/unit_$(1)/Vtb +TEST=$(t) +SEED=$(UNIT_SEED) \
+	  $$(call coverage_file,unit-$(1)-$(t));)
 endef
 
 UNIT_SEED ?= 1

@@ -480,10 +480,11 @@ module tb_pattern_gen #(
 
         // A zero seed in use never reaches the unit in a session, because the
         // start check refuses it, and the bound checker asserts exactly that.
-        // Turn assertions off for the zero-seed sessions only. Verilator
-        // ignores the scope argument of $assertoff, so this is every assertion.
+        // Turn the assert directives off for the zero-seed sessions only. Verilator
+        // ignores scope arguments, so this is every assertion. Cover directives stay
+        // on, so the zero-guard cover points count these sessions.
         $display("assertions off for the zero-seed sessions");
-        $assertoff;
+        $assertcontrol(4, 15, 1);
         c = random_cfg();
         c.reseed_en = 0;
         random_seeds();
@@ -503,7 +504,7 @@ module tb_pattern_gen #(
           run_session(c, 1 + ($urandom % 20), 2, CUT_NONE, 2, 1);
           if (guard_pulses == 0) report("zero seed at reseed: zero_guard never pulsed");
         end
-        $asserton;
+        $assertcontrol(3, 15, 1);
         $display("assertions on");
         guard_pulses = 0;
         c = random_cfg();

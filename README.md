@@ -88,9 +88,10 @@ It runs lint (Verilator `-Wall` and slang on the small, large and four corner
 builds), the self-checking tests (reference-model self-test, unit testbenches of
 the pattern generator and the capture sequencer, top-level tests, galois checks,
 the four-state masking check in Icarus Verilog, the encoding rate), Yosys
-elaboration of every build and the mutants, and ends with a line
-`N passed, N failed`. `make lint`, `make test`, `make elab` and `make mutants`
-run one group. `.ci/run` installs the Python packages into a virtual environment
+elaboration of every build, line, branch and cover-point coverage of the test
+runs, and the mutants, and ends with a line `N passed, N failed`. `make lint`,
+`make test`, `make elab`, `make coverage` and `make mutants` run one group.
+`make coverage` reads the data that the last `make test` left. `.ci/run` installs the Python packages into a virtual environment
 under `build/` and calls `make ci`. `make synth` (outside CI) needs the OpenROAD
 flow scripts in `FLOW_HOME`.
 
@@ -100,7 +101,7 @@ All figures come from the make target named beside them, on the current tree.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Top-level tests (small and large builds, variants with other LONGEST_CHAIN values, the demonstration CUT build and four corner builds) | 105 of 105 pass | `make top-test` |
+| Top-level tests (small and large builds, variants with other LONGEST_CHAIN values, the demonstration CUT build and four corner builds) | 107 of 108 pass; `cover_start_after_abort` fails as a listed known issue | `make top-test` |
 | Unit tests (pattern generator in 4 builds, capture sequencer in 2) | 52 of 52 pass | `make unit-test` |
 | Per-pattern period against L·N + SETTLE + C + 4, N = 1 and 8, simultaneous, staggered and deterministic | equal in all 19 measurements | `make top-test` (tests `period`, `det_period`) |
 | Random cubes at 90% care bits that encode, small build (L = 1, 2, 8, 16, 512) | 97.0% to 99.2% (target 95%) | `make encode-check` |
@@ -113,6 +114,8 @@ All figures come from the make target named beside them, on the current tree.
 | The same with deterministic top-up (171 patterns) | 100.00% of detectable faults (target 99%) | `make coverage-topup` (outside CI; CI runs the sample flow) |
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
 | Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +611.8 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,691 cells, 10,922 flops | `make synth` (outside CI) |
+| Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 870 of 870 lines (100%), 994 of 995 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
+| Test-plan cover points | 66 of 66 hit | `make test`, then `make coverage` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 
 No layout has been run. `doc/synthesis.rst` gives the constraints and the worst
