@@ -192,6 +192,8 @@ generic CUT model's chain table, which has them in every build with
        and on a ring step
    * - ``rlb_compactor_cover.c_all_chains_masked``, ``c_some_chains_masked``
      - unloads with every chain masked and with some chains masked
+   * - ``c_mask_read_waits``
+     - a register access to the mask table that waits for a session read
    * - ``rlb_regfile_cover.c_sig_read_busy``, ``c_hist_read_busy``
      - ``SIG_LO`` and history reads while a session runs
    * - ``c_hist_read_meets_snapshot``
@@ -202,6 +204,10 @@ generic CUT model's chain table, which has them in every build with
    * - ``c_seed_write_busy``, ``c_mask_write_busy``, ``c_mask_read_busy``
      - seed and mask-table writes refused while busy, and a mask-table read
        while busy
+   * - ``c_staging_write_in_start_cycle``, ``c_staging_write_after_start_cycle``
+     - staging writes whose decision cycle is *R* and *R* + 1 of a start
+   * - ``c_table_write_after_start_cycle``
+     - a seed or mask-table write whose decision cycle is *R* + 1 of a start
 
 The directed tests ``cover_abort_refused``, ``cover_start_at_abort_end`` and
 ``cover_start_after_abort`` (``dv/tb/rlb_tb_cover_tests.svh``) reach the
@@ -255,12 +261,13 @@ Measured by ``make test`` followed by ``make coverage``:
 The ``rlb_pkg`` and RAM wrapper rows are the package functions and RAM models
 that run in simulation. Continuous assignments without a conditional operator
 have no count, so the line figure covers procedural code and conditional
-assignments only. Every one of the 66 cover points is hit. Ten are hit once
+assignments only. Every one of the 70 cover points is hit. Twelve are hit once
 each: six request collisions (``c_sm_start_beats_apb_start``,
 ``c_abort_beats_start_busy``, ``c_sm_start_lost_to_abort``,
 ``c_start_in_last_busy_cycle``, ``c_abort_meets_refusal`` and
-``c_start_after_abort``), ``c_cfg_error_reseed``, ``c_cfg_error_weight``,
-``c_det_warmup_zero`` and ``c_ctrl_start_and_lock``.
+``c_start_after_abort``), the two staging writes around a start,
+``c_cfg_error_reseed``, ``c_cfg_error_weight``, ``c_det_warmup_zero`` and
+``c_ctrl_start_and_lock``.
 ``build/coverage/report.txt`` gives every count. The one unhit branch arm is the
 zero guard on a deterministic reload (``ring <= pattern_seed_zero ?
 GUARD_STATE : pattern_seed``), which the known issues describe.

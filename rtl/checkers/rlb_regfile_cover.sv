@@ -13,6 +13,8 @@ module rlb_regfile_cover (
     input logic                                 hist_hit,
     input logic                                 seed_hit,
     input logic                                 mask_hit,
+    input logic                                 setting_hit,
+    input logic                                 shadow_load,
     input logic [                         31:0] write_bits,
     input logic [      rlb_pkg::IRQ_EVENTS-1:0] irq_clear,
     input logic [      rlb_pkg::IRQ_EVENTS-1:0] events,
@@ -45,6 +47,16 @@ module rlb_regfile_cover (
   cover property (write_ok && ctrl_hit && write_bits[rlb_pkg::CTRL_START_BIT] &&
       write_bits[rlb_pkg::CTRL_LOCK_BIT] && !lock);
 
+  // Staging writes decided in cycle R (used) and R + 1 (kept), table writes in R + 1 (used)
+  c_staging_write_in_start_cycle :
+  cover property (shadow_load && $past(write_ok && setting_hit));
+
+  c_staging_write_after_start_cycle :
+  cover property (shadow_load && write_ok && setting_hit);
+
+  c_table_write_after_start_cycle :
+  cover property (shadow_load && write_ok && (seed_hit || mask_hit));
+
   c_seed_write_busy :
   cover property (decision && write && seed_hit && busy);
 
@@ -72,6 +84,8 @@ bind rlb_regfile rlb_regfile_cover u_regfile_cover (
     .hist_hit(hit.hist_lo || hit.hist_hi),
     .seed_hit(seed_hit),
     .mask_hit(hit.mask),
+    .setting_hit(|hit.setting),
+    .shadow_load(cfg.shadow_load),
     .write_bits(write_bits),
     .irq_clear(irq_clear),
     .events(stat.events),

@@ -115,7 +115,7 @@ All figures come from the make target named beside them, on the current tree.
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
 | Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +611.8 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,691 cells, 10,922 flops | `make synth` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 870 of 870 lines (100%), 994 of 995 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
-| Test-plan cover points | 66 of 66 hit | `make test`, then `make coverage` |
+| Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 
 No layout has been run. `doc/synthesis.rst` gives the constraints and the worst
