@@ -74,11 +74,11 @@ and for every top-level test that is not marked ``known``.
 converts them to lcov data and totals the line and branch records of every file
 of ``rtl/`` outside ``rtl/checkers``. The check fails when:
 
-* a data file is missing, or one of the seven units has no coverage records;
-* the lines or the branches of the RTL as a whole are below 90%;
+* a data file is missing, or one of the seven units has no coverage records
+* the lines or the branches of the RTL as a whole are below 90%
 * an exclusion does not match exactly one place in its file, or removes no
-  coverage record;
-* a cover point has no hit, or is declared but built into no testbench.
+  coverage record
+* a cover point has no hit, or is declared but built into no testbench
 
 The report goes to ``build/coverage/report.txt`` and every unhit line and branch
 arm to ``build/coverage/unhit.txt``.
