@@ -515,6 +515,7 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
 
   `include "rlb_tb_header_test.svh"
   `include "rlb_tb_gap_tests.svh"
+  `include "rlb_tb_cover_tests.svh"
 
   virtual task run_more(string test, output bit found);
     super.run_more(test, found);
@@ -532,7 +533,7 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
       "busy_start": test_busy_start();
       "reset_traffic": test_reset_traffic();
       "reset_mask_wait": test_reset_mask_wait();
-      default: found = 0;
+      default: run_cover_test(test, found);
     endcase
   endtask
 endclass

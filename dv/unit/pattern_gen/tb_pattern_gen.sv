@@ -577,10 +577,11 @@ module tb_pattern_gen #(
 
         // A zero seed in use never reaches the unit in a session, because the
         // start check refuses it, and the bound checker asserts exactly that.
-        // Turn assertions off for the zero-seed sessions only. Verilator
-        // ignores the scope argument of $assertoff, so this is every assertion.
+        // Turn the assert directives off for the zero-seed sessions only. Verilator
+        // ignores scope arguments, so this is every assertion. Cover directives stay
+        // on, so the zero-guard cover points count these sessions.
         $display("assertions off for the zero-seed sessions");
-        $assertoff;
+        $assertcontrol(4, 15, 1);
         c = random_cfg();
         c.reseed_en = 0;
         random_seeds();
@@ -613,7 +614,7 @@ module tb_pattern_gen #(
               report($sformatf("deterministic zero step: %0d zero_guard pulses", guard_pulses));
           end
         end else $display("no deterministic zero step: channel 0 is injected at stage 0");
-        $asserton;
+        $assertcontrol(3, 15, 1);
         $display("assertions on");
         guard_pulses = 0;
         c = random_cfg();
