@@ -13,13 +13,19 @@ Targets not yet met or measured
 
    * - Target
      - Status
-   * - 533 MHz in ASAP7 after layout
-     - ``make synth`` meets 533 MHz at both corners with an ideal clock and no
-       wire delay (worst setup slack +611.8 ps in the large build and
-       +564.2 ps in the small build). No layout has been run, and
-       the hold margins before the clock tree are small (+13.7 ps at
-       ``chain_so``). The start check in the session controller is the worst
-       path between flops.
+   * - Layout of the large build at 256 chains
+     - Two runs of the stock flow with the configuration of
+       ``make pnr-large_256`` stop in the clock-tree stage,
+       at 50% and at 40% core utilization. The ports are timed from a 20 ps
+       minimum input delay against the propagated clock, whose insertion
+       delay is 200 to 370 ps, so the hold repair puts buffer strings behind
+       every ``chain_so`` and ``chan_in`` input and every reset load. It adds
+       6,872 hold buffers for 2,937 endpoints, and detailed placement then
+       fails on 111 of them (230 at 50%). The best figures, after placement
+       with an ideal clock, are +282.0 ps of setup slack and +18.7 ps of hold
+       slack. Input delays that include the clock latency of the chip's flops
+       would remove most of the buffer strings. The large build at full size
+       is synthesized and timed only (``make synth-large``).
    * - Size of the large build
      - ``make synth`` maps the large build to 66,395 cells, above the plan's
        estimate of 30,000 to 40,000. The signature history and the chain
