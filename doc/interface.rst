@@ -198,13 +198,12 @@ which ``rst_n`` is low. From the next cycle until ``rst_n`` rises, ``pready``,
 ``pslverr``, ``scan_en``, ``cut_clk_en``, ``bist_active``, ``done``, ``pass``,
 ``fail``, ``irq`` and ``chan_out`` are low and ``prdata`` is zero. ``sm_start``,
 ``sm_abort`` and APB transfers are ignored in every cycle in which ``rst_n`` is
-low. Every register takes
-its reset value. The cycle after ``rst_n`` rises is a normal cycle, so an APB
-setup phase or an ``sm_start`` pulse in that cycle is served. An ``sm_start``
-or ``sm_abort`` that is high in that cycle is a request there, whatever it was
-during the reset. An APB access
-whose setup cycle falls in reset is never completed, so the APB master (the
-TAP bridge) must be reset together with ``rst_n``.
+low. Every register takes its reset value. The cycle after ``rst_n`` rises is a
+normal cycle, so an APB setup phase or an ``sm_start`` pulse in that cycle is
+served. An ``sm_start`` or ``sm_abort`` that is high in that cycle is a request
+there, whatever it was during the reset. An APB access whose setup cycle falls
+in reset is never completed, so the APB master (the TAP bridge) must be reset
+together with ``rst_n``.
 
 A reset during a session ends it at once, with no result on the ports and no
 status.
@@ -686,9 +685,9 @@ Starting a session
 A start request comes from a write of one to ``CTRL.START`` or from a rising
 edge of ``sm_start``. Its request cycle *R* is the write's decision cycle, or
 the cycle in which ``sm_start`` is high at the port after a cycle in which it
-was low, so a pulse held for several cycles is one request. Requests are arbitrated in cycle
-*R* + 1, with this priority: abort first, then ``sm_start``, then the APB
-start. A start that loses to ``sm_start``, or to an abort that acts on a busy
+was low, so a pulse held for several cycles is one request. Requests are
+arbitrated in cycle *R* + 1, with this priority: abort first, then
+``sm_start``, then the APB start. A start that loses to ``sm_start``, or to an abort that acts on a busy
 block, in the same cycle is ignored. An abort that finds the block idle does
 nothing and does not stop a start in the same cycle.
 
@@ -789,8 +788,7 @@ Aborting a session
 
 An abort request comes from a write of one to ``CTRL.ABORT`` or a pulse on
 ``sm_abort``. Its request cycle *Q* is defined like *R*, so a pulse held for
-several cycles is one request, and it is arbitrated in
-cycle *Q* + 1. An abort while the block is not busy does nothing. An abort that
+several cycles is one request, and it is arbitrated in cycle *Q* + 1. An abort while the block is not busy does nothing. An abort that
 is arbitrated while the block is busy ends the session:
 
 * the outputs follow the session schedule up to and including cycle *Q* + 2;
@@ -976,8 +974,9 @@ most 8. A write while the block is busy or locked is refused with
 ``pslverr``. An accepted write reaches the RAM at the end of the second cycle
 after its decision cycle, while ``pready`` is still low. A reset whose first
 low cycle is the cycle right after the decision cycle drops the write, and the
-entry keeps its old value. A reset that starts later leaves the write done. A read while the block is busy is served in a cycle in which the
-session does not read the table. Bits at or above ``NUM_CHAINS`` read zero and
+entry keeps its old value. A reset that starts later leaves the write done. A
+read while the block is busy is served in a cycle in which the session does not
+read the table. Bits at or above ``NUM_CHAINS`` read zero and
 ignore writes, and a word *w* at or above ``ceil(NUM_CHAINS / 32)`` is not in
 the register map.
 

@@ -24,8 +24,7 @@ interface rlb_ctl_if #(
   // Deterministic mode: first shift step after the sync event
   logic sync_ready;
 
-  // Deterministic mode: lead SETTLE + C + N - W·N from the last pulse of a pattern to the
-  // first warm-up step of the next
+  // Deterministic-mode warm-up lead
   logic [rlb_pkg::WARMUP_LEAD_WIDTH-1:0] warmup_lead;
 
   modport session(

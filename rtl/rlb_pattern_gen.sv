@@ -158,9 +158,7 @@ module rlb_pattern_gen #(
 
   // Time the warm-up of the next pattern from the last pulse of this one
   // The first warm-up step of pattern p + 1 comes SETTLE + C + N + 1 - W·N cycles after
-  // the last pulse of pattern p. The lead SETTLE + C + N - W·N comes registered from the
-  // session controller. It is valid from B, stable through the session, and never negative
-  // in a running session, because the start check refuses a warm-up that does not fit.
+  // the last pulse of pattern p. The start check keeps the lead from going negative.
   logic  next_event;
   logic  next_reload;
   logic  lead_wait;

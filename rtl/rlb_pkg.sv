@@ -33,8 +33,8 @@ package rlb_pkg;
   localparam int POLY_SELECT_WIDTH = 2;
   localparam int WEIGHT_CODE_WIDTH = 2;
 
-  // Deterministic-mode timing widths: C is at most 137, W·N at most 1,016, and the lead
-  // SETTLE + C + N - W·N to the first warm-up step at most 400
+  // Deterministic-mode timing widths
+  // C reaches 137, W·N 1,016 and the warm-up lead SETTLE + C + N - W·N 400.
   localparam int CAPTURE_LENGTH_WIDTH = 8;
   localparam int WARMUP_SPAN_WIDTH = 10;
   localparam int WARMUP_LEAD_WIDTH = 9;

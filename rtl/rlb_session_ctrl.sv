@@ -199,12 +199,9 @@ module rlb_session_ctrl #(
     causes.warmup = deterministic && ((cfg.cfg.warmup > WARMUP_MAX) || (warmup_span > gap_span));
   end
 
-  // Register the lead to the first warm-up step for the pattern generator
-  // The lead SETTLE + C + N - W·N is taken from the check's two sums and subtracted one
-  // stage later, so no logic is added behind the check's comparison. The shadow
-  // configuration loads at the end of R + 1 and then holds for the whole session, so the
-  // lead is valid from R + 4 = B. The pattern generator first reads it at the last strobe
-  // of S0, no earlier than B + 5.
+  // Register the warm-up lead for the pattern generator
+  // Subtract one stage after the check's two sums, to keep the check path free of new
+  // loads. The lead is valid from B, and the pattern generator first reads it at B + 5.
   span_t warmup_span_q;
   span_t gap_span_q;
   lead_t warmup_lead_q;
