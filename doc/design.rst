@@ -96,12 +96,11 @@ ctl_if
    * - ``clear``
      - session
      - pulse in *Q* + 2 of an abort; every datapath unit is idle from the next
-       cycle. The session controller issues it alone: ``start``,
-       ``shift_go``, ``seed_load`` and ``pattern_step`` are low in its cycle,
-       and ``unload_en`` and ``capture_arm`` are already low. ``clear`` wins
-       over any other command in the same cycle, except at the hold-select
-       register, which only ``start`` and ``pattern_step`` change and every
-       ``start`` sets again
+       cycle. No other command is issued in its cycle (``start``,
+       ``shift_go``, ``seed_load``, ``pattern_step``, ``unload_en`` and
+       ``capture_arm`` are low), and the session checker asserts this. The
+       hold-select register ignores ``clear``, because every ``start`` sets it
+       again
    * - ``shift_go``, ``unload_en``
      - session
      - ``shift_go`` in cycle *x* starts a shift phase whose first

@@ -5,7 +5,8 @@ module rlb_session_checker #(
     parameter int NUM_CHANNELS = 4,
     parameter int PATTERN_COUNT_WIDTH = rlb_pkg::PATTERN_COUNT_WIDTH,
     parameter int HISTORY_SHIFT_WIDTH = rlb_pkg::HISTORY_SHIFT_WIDTH,
-    parameter int HIST_COUNT_WIDTH = rlb_pkg::HIST_COUNT_WIDTH
+    parameter int HIST_COUNT_WIDTH = rlb_pkg::HIST_COUNT_WIDTH,
+    parameter int WARMUP_LEAD_WIDTH = rlb_pkg::WARMUP_LEAD_WIDTH
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -49,7 +50,8 @@ module rlb_session_checker #(
     input logic                           abort_request,
     input logic                           event_start_ignored,
     input logic                           sm_session,
-    input logic                           cfg_err
+    input logic                           cfg_err,
+    input logic [  WARMUP_LEAD_WIDTH-1:0] warmup_lead
 );
 
   localparam int TAIL_LENGTH = rlb_pkg::tree_stages(NUM_CHAINS, NUM_CHANNELS) + 4;
@@ -123,9 +125,12 @@ module rlb_session_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sm_start_edge && apb_start |-> event_start_ignored);
 
+  // A reset ends a session with no result
   a_busy_ends_with_result :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       busy
+  ) && $past(
+      rst_n
   ) |-> $rose(
       done
   ) || $past(
@@ -146,6 +151,19 @@ module rlb_session_checker #(
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_win ##2 1'b1 |-> (quiet until deciding));
+
+  // The pattern generator relies on clear coming alone
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !start && !shift_go && !seed_load && !pattern_step && !unload_en && !capture_arm);
+
+  // Warm-up lead
+  a_warmup_lead_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+      running
+  ) |-> $stable(
+      warmup_lead
+  ));
 
   // Shift phases
   a_shift_go_after_ready :
@@ -321,5 +339,6 @@ bind rlb_session_ctrl rlb_session_checker #(
     .abort_request(abort_request),
     .event_start_ignored(stat.events.start_ignored),
     .sm_session(flags_q.sm_session),
-    .cfg_err(flags_q.cfg_err)
+    .cfg_err(flags_q.cfg_err),
+    .warmup_lead(warmup_lead_q)
 );
