@@ -185,6 +185,15 @@ package rlb_tb_pkg;
     longint sess_e;
     longint sess_q;
     bit [31:0] sess_cfg_error;
+
+    // Last cycle of a session that a new start's record has replaced
+    longint tail_cycle = -1;
+    int tail_se;
+    int tail_ce;
+    int tail_active;
+    int tail_kind;
+    int tail_phase;
+    int tail_index;
     bit [31:0] shadow[64];
     int sessions_accepted;
     int sessions_refused;
@@ -567,6 +576,15 @@ package rlb_tb_pkg;
         return;
       end
 
+      // Predict Q + 2 of an aborted session, or its cycle E, from its own record
+      if (running(c)) begin
+        int done_model;
+        void'(rlb_model_cycle(c - sess_b, tail_se, tail_ce, tail_active, done_model, tail_kind,
+                              tail_phase, tail_index));
+        if (sess_aborted && c == sess_q + 2 && c == sess_e) tail_active = 0;
+        tail_cycle = c;
+      end
+
       // Open a new session record
       sess_valid = 1;
       sess_checked = 0;
@@ -723,7 +741,14 @@ package rlb_tb_pkg;
       bit [7:0] ce = vif.cut_clk_en & mask;
 
       kind = PULSE_NONE;
-      if (running(c)) begin
+      if (c == tail_cycle) begin
+        exp_se = 8'(tail_se);
+        exp_ce = 8'(tail_ce);
+        exp_active = 1'(tail_active);
+        kind = tail_kind;
+        phase = tail_phase;
+        index = tail_index;
+      end else if (running(c)) begin
         void'(rlb_model_cycle(c - sess_b, se_model, ce_model, active_model, done_model, kind, phase,
                             index));
         exp_se = 8'(se_model);
@@ -1026,5 +1051,6 @@ package rlb_tb_pkg;
   `include "rlb_tb_topup_tests.svh"
   `include "rlb_tb_infield_tests.svh"
   `include "rlb_tb_plan_tests.svh"
+  `include "rlb_tb_review_tests.svh"
 endpackage
 // verilator lint_on UNUSEDSIGNAL
