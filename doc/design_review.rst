@@ -245,3 +245,43 @@ way before they were built into the RTL.
      - Encoding rates are measured in the reference model at each shift
        length; the demonstration CUT uses its own LONGEST_CHAIN.
      - ``make encode-rate``.
+
+Review of the changed unit contracts
+------------------------------------
+
+The warm-up lead that the session controller now registers, the ``zero_guard``
+flop and the seed copy's zero flag, the cycle in which a mask-table write
+reaches the RAM, the edge-taken ``sm_start`` and ``sm_abort``, and the APB
+setup guard were reviewed the same way. These cases were worked through
+against the specification, and none failed:
+
+* an abort of an LBIST start in each cycle from R + 1 to B + 1, followed by
+  a deterministic start with another ``N`` arbitrated in Q + 2 or as soon
+  after it as the APB port allows (``top`` det_abort_switch);
+* an abort of a deterministic start in each cycle from R + 1 to B, worked
+  through on the RTL only (no seed load, no ``ctl.start``, and at B = Q + 2
+  a refused start sets ``CFG_ERROR`` with ``done`` low);
+* a deterministic start right after an LBIST session with other ``SETTLE``,
+  ``C``, ``N`` or ``W``, and a staging write in R + 1 (``top``
+  det_abort_switch, det_lead_limits);
+* ``W`` at its largest accepted value with ``N`` = 8 and ``SETTLE`` = 255,
+  with one domain and with the longest window, where the lead is zero, and
+  ``W`` = 0 at the longest window, where the lead reaches 400 of the 511 that
+  its 9 bits hold (``top`` det_lead_limits on the small build and at shift
+  length 1);
+* the per-pattern period L·N + SETTLE + C + 4 with the registered lead, which
+  is valid from B and first read no earlier than B + 5 (the same tests);
+* LOCK, a reset in each cycle of a mask-table write, ``sm_abort`` held across
+  a start and ``sm_start`` held across B (``top`` lock, reset_mask_wait,
+  sm_abort_held, request_rules);
+* a reset in each cycle of the lead pipeline, worked through on the RTL only
+  (its flops reset to zero and refill from the shadow configuration within
+  two cycles, long before the next start reaches B);
+* a setup phase in the decision cycle and in each wait state of a
+  mask-table access, worked through on the RTL only, because the APB checker
+  asserts the master's protocol in every simulation.
+
+The first run of det_abort_switch failed in the testbench, not in the design.
+Its scoreboard expected idle outputs in Q + 2 when a new start was arbitrated
+in that cycle, where the specification keeps the aborted session's schedule,
+and it now predicts that cycle from the aborted session.
