@@ -258,9 +258,8 @@ against the specification, and none failed:
 * an abort of an LBIST start in each cycle from R + 1 to B + 1, followed by
   a deterministic start with another ``N`` arbitrated in Q + 2 or as soon
   after it as the APB port allows (``top`` det_abort_switch);
-* an abort of a deterministic start in each cycle from R + 1 to B, worked
-  through on the RTL only (no seed load, no ``ctl.start``, and at B = Q + 2
-  a refused start sets ``CFG_ERROR`` with ``done`` low);
+* an abort of a deterministic start in each cycle from R + 1 to B, then a
+  whole deterministic session (``top`` det_abort_switch);
 * a deterministic start right after an LBIST session with other ``SETTLE``,
   ``C``, ``N`` or ``W``, and a staging write in R + 1 (``top``
   det_abort_switch, det_lead_limits);

@@ -127,6 +127,25 @@ class rlb_tb_review_tests extends rlb_tb_plan_tests;
       if (!sess_accepted) fail("the deterministic start after the abort was refused");
       check_det_timing(cfg, warmup, $sformatf("abort in R + %0d", offset));
     end
+
+    // Abort a deterministic start in each cycle from R + 1 to B
+    program_cfg(cfg);
+    for (int offset = 1; offset <= 4; offset++) begin
+      request = vif.cycle + 4;
+      note($sformatf("deterministic APB start in %0d, sm_abort in R + %0d", request, offset));
+      det_warmup_used = warmup;
+      pad_armed = 1;
+      pad_reuse = 0;
+      plan_sync(request, 20);
+      sm_abort_pulse(request + longint'(offset));
+      apb_write(ADDR_CTRL, 32'h1, 4'hF, request, slverr);
+      wait_session_end();
+      pad_armed = 0;
+      if (sess_r != request || !sess_aborted) fail("the deterministic start was not aborted");
+      read_results();
+    end
+    note("a whole deterministic session after the early aborts");
+    lead_case(cfg, warmup, "after the early aborts");
   endtask
 
   virtual task run_more(string test, output bit found);
