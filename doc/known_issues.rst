@@ -126,16 +126,6 @@ Weaknesses
      - One global instance, so a testbench cannot run two models at once. The
        model does not cover abort, APB or interrupt behaviour; the top-level
        testbench predicts those from the specification.
-   * - ``top`` cover_start_after_abort (listed ``known``)
-     - A start arbitrated in cycle *Q* + 2 of an abort in mid-shift. The
-       specification has the outputs follow the aborted session through *Q* +
-       2, and the RTL does so (small build, seed 1, cycle 1702: ``bist_active``
-       1, ``scan_en`` and ``cut_clk_en`` 0xFF). The testbench opens the new
-       session's record in that cycle and expects all three low, so the test
-       fails. The testbench keeps one session record and one model, so it
-       cannot predict the overlap. ``cover_start_at_abort_end`` reaches the
-       same cover point with an abort in *E* - 1, where the expected outputs
-       agree.
    * - Zero guard on a deterministic reload
      - The branch arm that loads the guard state when the pattern seed copy is
        zero (``rlb_pattern_gen``) is never run. The start check refuses a zero

@@ -64,7 +64,7 @@ cycles around a snapshot and at both ends of the busy window.
 
 The top-level test list is ``dv/tests/cases/top_tests.list``. A line marked
 ``known`` is a listed known issue whose failure does not fail CI. The list has
-one, ``cover_start_after_abort``, which is described in the known issues.
+none at present.
 
 Coverage
 --------
