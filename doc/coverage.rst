@@ -7,7 +7,7 @@ deterministic top-up are described below, each with the make target that
 measured its figures.
 
 Demonstration CUT and LBIST
---------------------------
+---------------------------
 
 The demonstration CUT is a pipelined complex multiply-accumulate with a control
 state machine, written as a testbench model in ``dv/cut``. Operands are 12 bits

@@ -27,59 +27,79 @@ Targets not yet met or measured
        would remove most of the buffer strings. The large build at full size
        is synthesized and timed only (``make synth-large``).
    * - Size of the large build
-     - ``make synth`` maps the large build to 66,395 cells, above the plan's
-       estimate of 30,000 to 40,000. The signature history and the chain
-       interface flops account for most of the difference. A layout would run
-       unit by unit or at reduced sizes.
+     - ``make synth-large`` maps the large build to 66,479 cells, above the
+       plan's estimate of 30,000 to 40,000. The signature history and the
+       chain interface flops account for most of the difference, so the
+       layout target takes the large build at 256 chains.
 
 Weaknesses
 ----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 53 25
 
    * - Item
      - Description
+     - Corruption or hang
    * - X inside one capture window
      - An X captured on a masked chain can reach an unmasked chain through the
        CUT within a window of two or more pulses, or of staggered domains.
        The specification (Masking) makes the masks of such patterns cover
-       every chain that can capture an X in the window. This is a rule for the
-       pattern set, not a fault of the block: a pattern that breaks it fails
-       its session and neither corrupts the block's state nor hangs it.
-       ``top`` mask_x uses one simultaneous pulse.
+       every chain that can capture an X in the window. ``top`` mask_x uses
+       one simultaneous pulse.
+     - A rule for the pattern set. The block's state stays intact and
+       the session ends with a fail.
+
    * - Phase-shifter separation at small PRPG widths
      - The shipped builds have no two chains within MAX_CHAIN_LENGTH shifts of
        each other for any polynomial. At PRPG_WIDTH 32 with 2,048 chains some
        chains repeat each other one shift apart, and at PRPG_WIDTH 16 no table
        can keep 1,024 chains 256 shifts apart. Those corners are not checked.
+     - Lowers LBIST coverage in unshipped corner builds. Every load
+       still follows the specified map.
+
    * - APB access across a reset
      - An access whose setup cycle falls in reset is never completed. The
        specification requires the APB master to be reset with ``rst_n``.
        ``top`` reset_det and reset_traffic drive whole transfers inside a
        reset, and no test covers a transfer that crosses the end of one.
+     - Nothing is written and the block stays responsive. Only a
+       master that is not reset with ``rst_n``, against the
+       specification, would wait.
+
    * - Four-state masking check
      - Icarus Verilog cannot compile interface ports, so ``icarus-test`` runs on
        the design as Yosys elaborates it (proc and flatten only), not on the
        RTL source.
+     - A limit of the check, not of the block.
+
    * - Deterministic linear map check
      - ``galois`` takes the deterministic map from builds with LONGEST_CHAIN 12
        (small) and 8 (large), not from the full shift lengths.
+     - A limit of the check.
+
    * - Sizes of the formal proofs
      - The response proofs run at 16 to 130 chains, ``MISR_WIDTH`` 16 and two
        mask entries, and the ring proof at 16 chains. Larger sizes are checked
        by the simulation assertions only.
+     - A limit of the proofs.
+
    * - Gate-level checks
      - ``make gate-test`` runs on the small build only, for one test and one
        seed, with zero-delay cell models. The large build's netlist has not
        been simulated.
+     - A limit of the check.
+
    * - Mutants m05 and m06
      - Waived, not proved. The shadow configuration (m05) is an output of the
        register file, so a unit-level equivalence proof fails by construction,
        and a whole-block proof was undecided after 900 s. The unit-level proof
        of m06 passed before the signature history was added to the session
        controller and is undecided after 300 s since.
+     - A limit of the tests. Both replace reset values that are
+       overwritten before they are read.
+
    * - APB protocol violations
      - No CI test drives a master that breaks the APB protocol, because the
        APB checker asserts the master's protocol in every simulation. The
@@ -89,45 +109,66 @@ Weaknesses
        change such a setup phase made the pending mask-table access read an
        out-of-range word (X) or write another entry with the new transfer's
        data, and after it the open access completed as addressed.
+     - Fixed in the block. The gap is in the tests only.
+
    * - Demonstration CUT and its fault model
      - The CUT maps to 6,025 gates, above the planned 5,000. The fault list
        leaves out clock nets, the scan path and the wrapper cells, and MISR
        aliasing is not modelled. kyupy 0.0.5 mis-schedules nets that nothing
        reads, so ``scripts/faultsim.py`` removes them before simulation.
+     - Concerns the demonstration CUT and its fault simulation, not
+       the block.
+
    * - Testbench wait helper
      - ``wait_until`` returns in the cycle after the one it is given, because
        it reads the cycle count before the count's update at the same edge.
        Requests are placed through the APB master's decision cycle and the
        safety-manager schedule, which are exact.
+     - Testbench only.
+
    * - Zero guard on a load at the top level
      - A zero seed in use is refused by the start check, so the top-level tests
        fire the guard only on ring steps. The cycle in which
        ``STATUS.ZERO_GUARD`` sets is not specified, and the testbench checks it
        from cycle *E* on.
+     - A gap in the specification and the tests. ``make formal-
+       ring_nonzero`` proves that the ring never reaches zero.
+
    * - Chain lengths in the reference model
      - The reference model holds no chain-length or domain table. ``top``
        plan_chain_lengths copies the generic CUT model's length rule and checks
        pad bits and the bits held by uncaptured domains. The captured
        responses are not predicted, and the signature is computed from the
        observed ``chain_so``.
+     - A limit of the model.
+
    * - Start arbitration in the top-level scoreboard
      - Two deliberate faults, each applied to a copy of the RTL, pass their
        top-level tests and are caught only by the bound assertions: an APB
        start that wins while the block is busy (``top`` start_busy) and a
        second ``ctl.start`` pulse in cycle *B* (``top`` abort_restart).
        Neither changes anything those tests check.
+     - A limit of the scoreboard. The bound assertions catch both
+       faults in every simulation, and ``make formal-session_start``
+       proves the rules.
+
    * - Proof harnesses
      - The proofs start from reset and never reset again. ``capture_scan_en``
        replaces the session controller with a model, and its lemmas read the
        sequencer's state and timer, so a new state encoding needs a harness
        edit. ``abort_idle`` checks the pattern generator's sync wait, step
        train and seed load, not its other internal flops.
+     - A limit of the proofs.
+
    * - Reference model
      - One global instance, so a testbench cannot run two models at once. The
        model does not cover abort, APB or interrupt behaviour; the top-level
        testbench predicts those from the specification.
+     - A limit of the model.
+
    * - Zero guard on a deterministic reload
      - The branch arm that loads the guard state when the pattern seed copy is
        zero (``rlb_pattern_gen``) is never run. The start check refuses a zero
        seed at the top level, and the pattern-generator testbench runs LBIST
        sessions only. It is the one unhit line or branch of ``make coverage``.
+     - An unreached branch. ``make formal-ring_nonzero`` covers it.

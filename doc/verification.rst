@@ -500,9 +500,11 @@ every port from reset (``dv/mutants/<row>.eqy`` with its flat wrapper, strategy
 Results
 ~~~~~~~
 
-The table holds 33 rows: the 30 of the first draw, of which three left when
-their lines were rewritten (m10, m11, m13), and three from a second draw (m31 to
-m33). Of the 30 active rows, 27 are killed by their tests. m19 is proved
+The table holds 34 rows: the 30 of the first draw, of which four left when
+their lines were rewritten (m08, m10, m11, m13), three from a second draw (m31
+to m33) and one from a third (m34). The draw gave m34 the ``registers`` test,
+which it survived because that test writes no mask-table entry, so its row names
+``mask_apb``. Of the 30 active rows, 27 are killed by their tests. m19 is proved
 equivalent, and m05 and m06 are waived with the reasons in the table. All three
 replace a reset value that is overwritten before it is first read.
 

@@ -114,8 +114,8 @@ All figures come from the make target named beside them, on the current tree.
 | Stuck-at coverage of the demonstration CUT, LBIST alone, 8,192 patterns | 96.04% of 24,864 collapsed faults (target 90%) | `make coverage-lbist` (outside CI; CI runs a 2,000-fault sample) |
 | The same with deterministic top-up (171 patterns) | 100.00% of detectable faults (target 99%) | `make coverage-topup` (outside CI; CI runs the sample flow) |
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
-| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +611.8 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,691 cells, 10,922 flops | `make synth-large` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +564.2 ps (slow corner), worst hold slack +13.7 ps (fast corner), 43,747 cells, 8,811 flops | `make synth-small` (outside CI) |
+| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +514.7 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +601.6 ps (slow corner), worst hold slack +13.7 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
 | Small-build netlist with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values; every control output known after reset from X | `make gate-test` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 870 of 870 lines (100%), 994 of 995 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
