@@ -3,10 +3,10 @@
 RLB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Select the build
-# large is the shipped large build, which make synth times. small is the shipped
-# small build. large_256 is the large build at 256 chains for layout: the same
-# 16 channels, 64-stage ring and PRPG, 64-bit MISR, 32 groups and history, with
-# one mask-table macro instead of four.
+# large and small are the shipped builds, which make synth times. large_256 is
+# the large build at 256 chains for layout: the same 16 channels, 64-stage ring
+# and PRPG, 64-bit MISR, 32 groups and history, with one mask-table macro
+# instead of four.
 RLB_BUILD ?= large
 RLB_PARAM_FILE_large := rtl/rlb_large.f
 RLB_PARAM_FILE_large_256 := rtl/rlb_large.f
