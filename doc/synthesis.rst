@@ -107,9 +107,10 @@ a ``BUFx2`` cell, and every output carries 2 fF.
 Results
 ~~~~~~~
 
-Measured on two cores by ``make synth-large`` (synthesis 148 s, timing 47 s)
-and ``make synth-small`` (synthesis 105 s, timing 47 s), while other jobs
-shared the machine.
+The figures below come from one run of ``make synth``, which runs
+``make synth-large`` and ``make synth-small`` with two cores each. Synthesis
+took 155 s and timing 49 s for the large build, and 141 s and 37 s for the
+small build.
 
 .. list-table::
    :header-rows: 1
@@ -119,23 +120,23 @@ shared the machine.
      - Large build
      - Small build
    * - Standard cells
-     - 66,691
-     - 43,747
+     - 66,475
+     - 43,608
    * - Flops
-     - 10,922
-     - 8,811
+     - 10,915
+     - 8,804
    * - Macros (``fakeram7_64x256``)
      - 4
      - 0
    * - Standard-cell area
-     - 9,394 um\ :sup:`2`
-     - 6,505 um\ :sup:`2`
+     - 9,353 um\ :sup:`2`
+     - 6,483 um\ :sup:`2`
    * - Macro area
      - 6,224 um\ :sup:`2`
      - 0
    * - Worst setup slack, slow corner
-     - +611.8 ps
-     - +564.2 ps
+     - +514.7 ps
+     - +601.6 ps
    * - Failing setup endpoints, slow corner
      - 0
      - 0
@@ -159,8 +160,8 @@ shared the machine.
      - 5,929
      - 3,673
    * - ``rlb_pattern_gen``
-     - 1,409
-     - 368
+     - 1,374
+     - 333
    * - ``rlb_compactor``
      - 1,140
      - 4,301
@@ -168,8 +169,8 @@ shared the machine.
      - 128
      - 128
    * - ``rlb_session_ctrl``
-     - 145
-     - 145
+     - 173
+     - 173
    * - ``rlb_misr``
      - 65
      - 33
@@ -177,11 +178,16 @@ shared the machine.
      - 6
      - 6
 
-In the large build the worst setup path is a path between flops, the start
-check in the session controller. The flop-to-port paths of the outputs
-into the CUT and the pads follow at +645.9 ps. The table lists the worst paths
-between flops at the slow corner, one for each pair of start and end
-registers. Logic depth counts the cells between the two flops.
+The macro area is the footprint of the four macros in their LEF view.
+
+In the large build the worst setup path runs between flops, from the shadowed
+configuration in the register file through the start check into the session
+controller. The flop-to-port paths of the outputs into the CUT and the pads
+follow at +645.9 ps. The table lists the worst paths between flops that
+``make synth-large`` found at the slow corner, one for each pair of start and
+end registers. Logic depth counts the cells between the two flops. The seed
+table has three rows because its bits are mapped to three kinds of flop, and
+the report keeps each kind apart.
 
 .. list-table::
    :header-rows: 1
@@ -192,64 +198,72 @@ registers. Logic depth counts the cells between the two flops.
      - Start
      - End
      - Unit
-   * - 601.3
-     - 24
-     - ``cfg.cfg[279]``
-     - ``start``
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 602.2
-     - 24
-     - ``cfg.cfg[279]``
-     - ``seed_load``
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 602.9
+   * - 514.7
      - 24
      - ``cfg.cfg[279]``
      - ``causes_q[9]`` (``warmup``)
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 703.5
-     - 22
+   * - 515.4
+     - 24
      - ``cfg.cfg[279]``
-     - ``gap_span_q[7]``
+     - ``start``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 819.2
-     - 22
-     - ``lead_count[1]``
+   * - 519.6
+     - 24
+     - ``cfg.cfg[279]``
+     - ``seed_load``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 598.6
+     - 23
+     - ``cfg.cfg[279]``
+     - ``gap_span_q[8]``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 758.2
+     - 23
+     - ``lead_count[0]``
      - ``shift_left[10]``
      - ``rlb_pattern_gen``
-   * - 903.1
-     - 18
-     - ``addr_q[10]``
-     - ``seed_table[0][185]``
-     - ``rlb_regfile``
-   * - 905.2
-     - 20
-     - ``busy_q``
+   * - 949.3
+     - 19
+     - ``sm_abort_prev_q``
      - ``phase_index_q[24]``
      - ``rlb_session_ctrl``
-   * - 913.0
+   * - 967.8
+     - 17
+     - ``addr_q[10]``
+     - ``seed_table[0][399]``
+     - ``rlb_regfile``
+   * - 977.8
      - 18
      - ``addr_q[10]``
-     - ``seed_table[0][217]``
+     - ``seed_table[0][505]``
      - ``rlb_regfile``
+   * - 991.2
+     - 18
+     - ``addr_q[10]``
+     - ``seed_table[0][129]``
+     - ``rlb_regfile``
+   * - 1,029.3
+     - 16
+     - ``lead_count[0]``
+     - ``warm_left[3]``
+     - ``rlb_pattern_gen``
 
 The start check is the longest logic in the block. In the check cycle the
 shadowed domain enables are counted, the count is multiplied by the pulses per
 domain and the gaps by the stagger gap, the settle time and shift divider are
 added, and the sum is compared with the warm-up span (itself a product of the
-warm-up and the shift divider). The result sets ``causes_q``, ``start_q`` and
-the first seed load. It leaves about a third of the cycle. The lead to the
-first warm-up step registers the check's two sums in ``gap_span_q`` and
-``warmup_span_q`` (+703.5 ps) and subtracts them one cycle later, so no net on
-the check's worst path drives a flop of the lead. The pattern generator has no
-copy of this arithmetic. Subtracting in the check cycle instead was measured at
-+551.6 ps for the check. The check's slack moves by about 10 ps from one
-synthesis to the next with changes elsewhere in the block: a change to the
-register file's APB setup logic alone moved it from +611.8 ps to +603.7 ps.
+warm-up and the shift divider). The result sets ``causes_q``, ``start`` and the
+first seed load. In the large build it leaves a little over a quarter of the
+cycle. The lead to the first warm-up step registers the check's two sums in
+``gap_span_q`` and ``warmup_span_q`` and subtracts them one cycle later, so the
+subtraction is not on the check's path. The worst path into ``gap_span_q``
+(+598.6 ps) shares its first 17 cells with the check's worst path. The
+pattern generator has no copy of this arithmetic.
 
 The paths through the mask table, the ring and the compactor are given below,
-each as the worst path of its group. A path from a macro starts at the macro's
-clock pin and includes its 218 ps read.
+each as the worst path of its group in ``make synth-large``. A path from a
+macro starts at the macro's clock pin and includes its 218 ps read.
 
 .. list-table::
    :header-rows: 1
@@ -262,39 +276,39 @@ clock pin and includes its 218 ps read.
    * - Mask read into the active mask register
      - 1,562.0
      - 3
-     - macro 3 ``rd_out`` to ``active_mask_q[959]``
+     - macro 3 ``rd_out`` to ``active_mask_q[1023]``
    * - Mask read-modify-write (read data merged into write data)
      - 1,530.6
      - 3
-     - macro 0 ``rd_out`` to macro 0 ``wd_in[143]``
+     - macro 0 ``rd_out`` to macro 0 ``wd_in[15]``
    * - Mask read into the register read data
-     - 1,412.9
+     - 1,413.0
      - 7
-     - macro 3 ``rd_out`` to ``rdata[2]``
+     - macro 2 ``rd_out`` to ``mask.rdata[0]``
    * - Macro address and enables
      - 1,407.8
      - 5
      - ``clear`` (``rlb_session_ctrl``) to macro 0 ``addr_in[0]``
    * - Ring step, between flops
-     - 1,282.2
+     - 1,288.7
      - 12
-     - ``prpg_state[0]`` to ``prpg_state[0]``
+     - ``prpg_state[52]`` to ``prpg_state[0]``
    * - Injectors into the ring
-     - 1,366.9
+     - 1,372.1
      - 10
      - ``chan_q[0]`` to ``prpg_state[57]``
    * - Ring into the phase shifter
-     - 1,269.1
+     - 1,266.5
      - 10
-     - ``prpg_state[0]`` to ``ps_data[996]``
+     - ``prpg_state[63]`` to ``ps_data[1004]``
    * - Active mask into the compactor trees
      - 1,431.8
      - 8
-     - ``active_mask_q[176]`` to ``comp.data[0]``
+     - ``active_mask_q[432]`` to ``comp.data[0]``
    * - Unload flops into the compactor trees
      - 1,439.5
      - 7
-     - ``so_data[544]`` (``rlb_chain_if``) to ``comp.data[0]``
+     - ``so_data[208]`` (``rlb_chain_if``) to ``comp.data[0]``
    * - Hold at the macro inputs, fast corner
      - +33.1
      - 1
@@ -302,12 +316,77 @@ clock pin and includes its 218 ps read.
    * - Hold from the macro outputs, fast corner
      - +185.8
      - 2
-     - macro 1 ``rd_out`` to macro 1 ``wd_in[167]``
+     - macro 2 ``rd_out`` to macro 2 ``wd_in[135]``
 
-In the small build the worst path is the same start check, at +564.2 ps with
-27 cells, and the outputs into the CUT and the pads follow at +645.9 ps. Its
-compactor holds 4,301 flops, of which 4,096 are the mask table. The table's
-path groups are timed between flops, as below.
+In the small build the worst path is the same start check, at +601.6 ps with
+25 cells, which leaves about a third of the cycle. The outputs into the CUT and
+the pads follow at +645.9 ps. The worst path into ``gap_span_q`` shares its
+first 16 cells with the check's worst path. The table lists the worst paths
+between flops that ``make synth-small`` found at the slow corner, chosen in the
+same way as for the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 30 30 22
+
+   * - Slack (ps)
+     - Depth
+     - Start
+     - End
+     - Unit
+   * - 601.6
+     - 25
+     - ``cfg.cfg[281]``
+     - ``causes_q[9]`` (``warmup``)
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 604.7
+     - 25
+     - ``cfg.cfg[281]``
+     - ``seed_load``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 605.0
+     - 25
+     - ``cfg.cfg[281]``
+     - ``start``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 681.3
+     - 23
+     - ``cfg.cfg[281]``
+     - ``gap_span_q[8]``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 860.9
+     - 20
+     - ``lead_count[1]``
+     - ``shift_left[10]``
+     - ``rlb_pattern_gen``
+   * - 932.6
+     - 17
+     - ``addr_q[9]``
+     - ``seed_table[0][217]``
+     - ``rlb_regfile``
+   * - 947.6
+     - 17
+     - ``addr_q[9]``
+     - ``seed_table[0][197]``
+     - ``rlb_regfile``
+   * - 952.2
+     - 17
+     - ``addr_q[9]``
+     - ``seed_table[1][377]``
+     - ``rlb_regfile``
+   * - 953.1
+     - 19
+     - ``sm_abort_prev_q``
+     - ``phase_index_q[24]``
+     - ``rlb_session_ctrl``
+   * - 960.3
+     - 17
+     - ``addr_q[9]``
+     - ``staging[293]``
+     - ``rlb_regfile``
+
+The small build's compactor holds 4,301 flops, of which 4,096 are the mask
+table. The worst path of each of its path groups is given below.
 
 .. list-table::
    :header-rows: 1
@@ -322,43 +401,60 @@ path groups are timed between flops, as below.
      - 3
      - ``read_data[32]`` to ``active_mask_q[32]``
    * - Table read-modify-write
-     - 1,571.8
+     - 1,578.5
      - 5
-     - ``read_data[63]`` to ``memory[55][63]``
+     - ``read_data[63]`` to ``memory[10][63]``
    * - Table read flops into the register read data
      - 1,638.5
      - 4
-     - ``read_data[42]`` to ``rdata[10]``
-   * - Address through the word select into the read flops
-     - 1,134.4
-     - 15
-     - ``clear`` (``rlb_session_ctrl``) to ``read_data[2]``
+     - ``read_data[42]`` to ``mask.rdata[10]``
+   * - Address and enables through the word select into the read flops
+     - 1,122.2
+     - 13
+     - ``pattern_step`` (``rlb_session_ctrl``) to ``read_data[0]``
    * - Ring step, between flops
-     - 1,298.9
-     - 10
-     - ``ring[41]`` to ``ring[0]``
+     - 1,227.6
+     - 11
+     - ``ring[19]`` to ``ring[0]``
+   * - Injectors into the ring
+     - 1,331.5
+     - 11
+     - ``chan_q[0]`` to ``ring[25]``
+   * - Ring into the phase shifter
+     - 1,320.7
+     - 9
+     - ``ring[0]`` to ``ps_data[52]``
    * - Active mask into the compactor trees
      - 1,528.7
      - 6
-     - ``active_mask_q[12]`` to ``comp.data[0]``
-   * - Hold at the table words, fast corner
+     - ``active_mask_q[32]`` to ``comp.data[0]``
+   * - Unload flops into the compactor trees
+     - 1,536.5
+     - 5
+     - ``so_data[44]`` (``rlb_chain_if``) to ``comp.data[0]``
+   * - Hold at the read flops and table words, fast corner
      - +50.8
      - 1
-     - ``memory[10][10]`` to itself
+     - ``memory[10][11]`` to itself
+   * - Hold from the table read flops, fast corner
+     - +53.6
+     - 1
+     - ``read_data[0]`` to itself
 
 Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The 64-entry signature history is 4,096 of the register file's flops. The
-design has more than 40,000 cells, so a layout run would take it unit by unit
-or at reduced sizes. The clock is ideal and wires are not estimated, so the
-slacks show the logic only. The mask-table macros sit across the die from
-many of the 1,024 active-mask flops and compactor inputs, so their wires
-matter more than at any other path here, and a layout must time them again.
-The macro timing comes from one typical view and is not scaled to either
-corner. The hold margins at the ``chain_so`` inputs (+13.7 ps) and at the
-macro inputs (+33.1 ps against a 50 ps hold requirement) are small before the
-clock tree is built. OpenSTA warns (STA-1111) that the XOR, XNOR and
+The 64-entry signature history is 4,096 of the large build's register-file
+flops and 2,048 of the small build's. The design has more than 40,000 cells,
+so a layout run would take it unit by unit or at reduced sizes. The clock is
+ideal and wires are not estimated, so the slacks show the logic only. In a
+layout the mask-table macros can sit far from many of the 1,024 active-mask
+flops and compactor inputs, so their wires matter more than at any other path
+here, and a layout must time them again. The macro timing comes from one
+typical view and is not scaled to either corner. The hold margins that
+``make synth`` reports at the ``chain_so`` inputs (+13.7 ps in both builds)
+and at the macro inputs (+33.1 ps against a 50 ps hold requirement) are small
+before the clock tree is built. OpenSTA warns (STA-1111) that the XOR, XNOR and
 half-adder arcs of the fast-corner library, which is a later release than the
 slow-corner one, do not match the slow corner's arcs, and (STA-1140) that the
 macro library is read a second time for the fast corner. Hold through those
@@ -376,7 +472,9 @@ netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` takes the name
 ``rlb_top`` with the build's parameters, so the top-level testbench runs on the
 netlist as it is. The bound checkers are left out, because the units they bind
 to are flattened away, and every check of the test is made at the ports. The
-cell models have zero delay.
+cell models have zero delay. The results in this section were measured on a
+netlist that ``make synth-small`` wrote from an earlier version of the RTL,
+and they have not been repeated on the netlist whose figures are given above.
 
 .. list-table::
    :header-rows: 1
