@@ -445,8 +445,9 @@ Limits of these figures
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The 64-entry signature history is 4,096 of the large build's register-file
-flops and 2,048 of the small build's. The design has more than 40,000 cells,
-so a layout run would take it unit by unit or at reduced sizes. The clock is
+flops and 2,048 of the small build's. Both builds have more than 40,000
+cells, and the layout below takes the small build whole and the large build at
+256 chains. The clock is
 ideal and wires are not estimated, so the slacks show the logic only. In a
 layout the mask-table macros can sit far from many of the 1,024 active-mask
 flops and compactor inputs, so their wires matter more than at any other path
@@ -459,6 +460,93 @@ half-adder arcs of the fast-corner library, which is a later release than the
 slow-corner one, do not match the slow corner's arcs, and (STA-1140) that the
 macro library is read a second time for the fast corner. Hold through those
 cells was not checked separately.
+
+Layout
+~~~~~~
+
+``make pnr`` takes two builds through the stock flow to a routed and
+extracted layout, from the same ``syn/config.mk`` and ``syn/constraint.sdc``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Target
+     - Build
+     - Why
+   * - ``make pnr-small``
+     - the small build, whole
+     - the shipped build of the automotive team
+   * - ``make pnr-large_256``
+     - the large build at 256 chains
+     - keeps the 16 channels, the 64-stage ring and PRPG, the 64-bit MISR,
+       the 32 groups, the history and one ``fakeram7_64x256`` mask-table
+       macro, at about 45,000 cells instead of 66,479
+
+The core is placed at 50% utilization (40% for the large build at 256 chains)
+with a placement density of 0.60, and the flow repairs hold with a 20 ps
+margin after the clock tree. ``syn/pnr_report.tcl`` then loads the final
+layout with its extracted parasitics and the propagated clock. It counts the
+signal nets without a route, takes the router's violation count from the
+detailed-route metrics, and times setup and hold at both corners. It fails on
+a missing report or metric, an unrouted net, a router violation or a negative
+slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
+``build/pnr/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Small build
+     - Large build at 256 chains
+   * - Standard cells, without fill and tap cells
+     - 43,158
+     - not finished
+   * - Cell area
+     - 6,776.0 um\ :sup:`2`
+     -
+   * - Die area
+     - 13,470.6 um\ :sup:`2`
+     -
+   * - Unrouted nets
+     - 0
+     -
+   * - Router DRC violations
+     - 0
+     -
+   * - Worst setup slack, slow corner (``WC``)
+     - +213.6 ps
+     -
+   * - Worst setup slack, fast corner (``BC``)
+     - +521.7 ps
+     -
+   * - Worst hold slack, slow corner (``WC``)
+     - +83.6 ps
+     -
+   * - Worst hold slack, fast corner (``BC``)
+     - +38.0 ps
+     -
+
+The small build's figures come from ``syn/pnr_report.tcl`` run on a flow
+started by hand with the command line of ``make pnr-small`` on four cores,
+on the RTL of the first revision that carried this configuration (before the
+warm-up lead moved into the session controller, the edge-taken ``sm_abort``,
+the reset value of the seed copy's zero flag and the APB setup guard). The
+flow took about 2 hours 10 minutes while other jobs shared the machine, most
+of it in the detailed router, which needed 7 iterations (14,820 violations
+after the first). Every timing figure is met with no exception. The clock tree
+adds 761 buffers and 195 inverters, and timing repair 3,729 buffers, most of
+them hold buffers behind the inputs.
+
+The large build at 256 chains does not finish. Its ports are timed from a
+20 ps minimum input delay against the propagated clock, whose insertion delay
+is 200 to 370 ps, so the hold repair after the clock tree adds strings of
+buffers behind every ``chain_so`` and ``chan_in`` input and every load of
+``rst_n``: 6,872 buffers for 2,937 endpoints. Detailed placement then fails on
+111 of them at 40% utilization, and on 230 at 50%. After placement, with an
+ideal clock, the design meets setup by +282.0 ps and hold by +18.7 ps. The
+known issues list the miss.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

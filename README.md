@@ -77,7 +77,8 @@ and abort in-field runs with two pins.
 
 ## Running the checks
 
-You need Verilator 5, slang, Yosys with `read_slang`, Verible, gcc and Python 3.
+You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with eqy,
+Yices and Bitwuzla, Icarus Verilog, Verible, gcc and Python 3.
 The test command is
 
 ```
@@ -89,12 +90,14 @@ builds), the self-checking tests (reference-model self-test, unit testbenches of
 the pattern generator and the capture sequencer, top-level tests, galois checks,
 the four-state masking check in Icarus Verilog, the encoding rate), Yosys
 elaboration of every build, line, branch and cover-point coverage of the test
-runs, and the mutants, and ends with a line `N passed, N failed`. `make lint`,
-`make test`, `make elab`, `make coverage` and `make mutants` run one group.
-`make coverage` reads the data that the last `make test` left. `.ci/run` installs the Python packages into a virtual environment
-under `build/` and calls `make ci`. `make synth` (outside CI) needs the OpenROAD
-flow scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs Icarus
-Verilog and the small build's netlist from `make synth-small`.
+runs, the SymbiYosys proofs and the mutants, and ends with a line
+`N passed, N failed`. `make lint`, `make test`, `make elab`, `make coverage`,
+`make formal` and `make mutants` run one group, and `make coverage` reads the
+data that the last `make test` left. `.ci/run` installs the Python packages into
+a virtual environment under `build/` and calls `make ci`. `make synth` and
+`make pnr` (outside CI) need the OpenROAD flow scripts in `FLOW_HOME`, and
+`make gate-test` (outside CI) needs Icarus Verilog and the small build's netlist
+from `make synth-small`.
 
 ## Measured results
 
@@ -119,7 +122,30 @@ All figures come from the make target named beside them, on the current tree.
 | Small-build netlist with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values; every control output known after reset from X | `make gate-test` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 870 of 870 lines (100%), 994 of 995 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
+| Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
+| Small build laid out at 533 MHz in ASAP7 | 43,158 cells, 13,470.6 um² die, 0 unrouted nets, 0 router DRC violations; setup slack +213.6 ps (slow corner) and +521.7 ps (fast), hold slack +83.6 ps (slow) and +38.0 ps (fast), on the RTL of an earlier revision (`doc/synthesis.rst`, Layout) | `make pnr-small` (outside CI) |
+| Large build at 256 chains laid out at 533 MHz in ASAP7 | not finished: detailed placement fails after the hold repair of the clock-tree stage | `make pnr-large_256` (outside CI) |
 
-No layout has been run. `doc/synthesis.rst` gives the constraints and the worst
-paths, and `doc/coverage.rst` the demonstration CUT and its fault simulation.
+The small build is laid out whole. The large build, at 66,479 cells, is past
+the 40,000 cells at which a layout may run at reduced sizes, so `make pnr` takes
+it at 256 chains with its 16 channels, 64-bit PRPG, ring and MISR, 32 groups,
+history and one mask-table macro. That layout stops in the clock-tree stage and
+is listed in `doc/known_issues.rst`. `doc/synthesis.rst` gives the constraints,
+the worst paths and the layout, and `doc/coverage.rst` the demonstration CUT and
+its fault simulation.
+
+## Release 1.0
+
+Version 1.0 ships the small build (`rtl/rlb_small.f`) and the large build
+(`rtl/rlb_large.f`). Every feature of the specification is built, and each
+weakness in `doc/known_issues.rst` says why it is neither data corruption nor a
+hang. For this release `.ci/run` (lint, tests, elaboration, coverage, formal
+proofs and mutants), `make synth`, `make gate-test` and `make pnr-small` were
+run and pass. These were not met or not run:
+
+- the layout of the large build at 256 chains, which stops in the clock-tree
+  stage (known issues), and any layout of the large build at full size;
+- gate-level simulation of the large build's netlist;
+- the small build's layout on the RTL of this release (see `doc/synthesis.rst`,
+  Layout, for the revision it ran on).
