@@ -250,14 +250,14 @@ Measured by ``make test`` followed by ``make coverage``:
      - 19 of 19 (100.0%)
      - 23 of 23 (100.0%)
    * - ``rlb_pattern_gen``
-     - 163 of 163 (100.0%)
-     - 201 of 202 (99.5%)
+     - 145 of 145 (100.0%)
+     - 182 of 183 (99.5%)
    * - ``rlb_regfile``
      - 224 of 224 (100.0%)
      - 242 of 242 (100.0%)
    * - ``rlb_session_ctrl``
-     - 204 of 204 (100.0%)
-     - 239 of 239 (100.0%)
+     - 215 of 215 (100.0%)
+     - 251 of 251 (100.0%)
    * - ``rlb_pkg``
      - 15 of 15 (100.0%)
      - 1 of 1 (100.0%)
@@ -268,19 +268,15 @@ Measured by ``make test`` followed by ``make coverage``:
      - 4 of 4 (100.0%)
      - 6 of 6 (100.0%)
    * - Total
-     - 870 of 870 (100.0%)
-     - 994 of 995 (99.9%)
+     - 863 of 863 (100.0%)
+     - 987 of 988 (99.9%)
 
 The ``rlb_pkg`` and RAM wrapper rows are the package functions and RAM models
 that run in simulation. Continuous assignments without a conditional operator
 have no count, so the line figure covers procedural code and conditional
-assignments only. Every one of the 70 cover points is hit. Twelve are hit once
-each: six request collisions (``c_sm_start_beats_apb_start``,
-``c_abort_beats_start_busy``, ``c_sm_start_lost_to_abort``,
-``c_start_in_last_busy_cycle``, ``c_abort_meets_refusal`` and
-``c_start_after_abort``), the two staging writes around a start,
-``c_cfg_error_reseed``, ``c_cfg_error_weight``, ``c_det_warmup_zero`` and
-``c_ctrl_start_and_lock``.
+assignments only. Every one of the 70 cover points is hit. Three are hit once each:
+``c_ctrl_start_and_lock``, ``c_staging_write_in_start_cycle`` and
+``c_abort_meets_refusal``.
 ``build/coverage/report.txt`` gives every count. The one unhit branch arm is the
 zero guard on a deterministic reload (``ring <= pattern_seed_zero ?
 GUARD_STATE : pattern_seed``), which the known issues describe.

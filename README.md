@@ -105,9 +105,9 @@ All figures come from the make target named beside them, on the current tree.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Top-level tests (small and large builds, variants with other LONGEST_CHAIN values, the demonstration CUT build and four corner builds) | 107 of 108 pass; `cover_start_after_abort` fails as a listed known issue | `make top-test` |
+| Top-level tests (small and large builds, variants with other LONGEST_CHAIN values, the demonstration CUT build and four corner builds) | 141 of 141 pass | `make top-test` |
 | Unit tests (pattern generator in 4 builds, capture sequencer in 2) | 52 of 52 pass | `make unit-test` |
-| Per-pattern period against L·N + SETTLE + C + 4, N = 1 and 8, simultaneous, staggered and deterministic | equal in all 19 measurements | `make top-test` (tests `period`, `det_period`) |
+| Per-pattern period against L·N + SETTLE + C + 4, N = 1 to 8, simultaneous, staggered and deterministic, warm-up at its limits | equal in all 72 measurements | `make top-test` (tests `period`, `det_period`, `det_lead_limits`, `det_abort_switch`) |
 | Random cubes at 90% care bits that encode, small build (L = 1, 2, 8, 16, 512) | 97.0% to 99.2% (target 95%) | `make encode-check` |
 | Random cubes at 90% care bits that encode, large build (L = 1, 2, 8, 16, 256) | 98.2% to 100% (target 95%) | `make encode-check` |
 | Masked chains carrying X in four-state simulation | no X on `chan_out` or the signature | `make icarus-test-small` |
@@ -120,7 +120,7 @@ All figures come from the make target named beside them, on the current tree.
 | Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +514.7 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
 | Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +601.6 ps (slow corner), worst hold slack +13.7 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
 | Small-build netlist with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values; every control output known after reset from X | `make gate-test` (outside CI) |
-| Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 870 of 870 lines (100%), 994 of 995 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
+| Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 987 of 988 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
