@@ -560,9 +560,10 @@ netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` takes the name
 ``rlb_top`` with the build's parameters, so the top-level testbench runs on the
 netlist as it is. The bound checkers are left out, because the units they bind
 to are flattened away, and every check of the test is made at the ports. The
-cell models have zero delay. The results in this section were measured on a
-netlist that ``make synth-small`` wrote from an earlier version of the RTL,
-and they have not been repeated on the netlist whose figures are given above.
+cell models have zero delay. The table gives the last run of
+``make gate-test``, on the netlist whose figures are given above. The other
+tests and the deliberate test bugs below ran on a netlist of an earlier
+version of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -578,7 +579,7 @@ and they have not been repeated on the netlist whose figures are given above.
        the result ports and ``irq`` equal the model's in every cycle,
        ``chain_si`` at every shift pulse, and every register read its
        expected value. The last session passes with signature ``0x205e95ab``.
-     - 544 s to build, 74 s to 97 s to run
+     - 316 s to build, 74 s to run
    * - Reset from X in Icarus Verilog, with the platform's own flop tables:
        ``rst_n`` low for one cycle, ``psel`` and ``penable`` low, the other
        APB inputs, ``chan_in`` and ``chain_so`` left at X
@@ -587,7 +588,7 @@ and they have not been repeated on the netlist whose figures are given above.
        in each of the 64 cycles after reset. All 27 bits are X before the
        first clock edge. Reads of ``ID`` and ``STATUS`` that follow return
        their reset values.
-     - 9 s to 12 s
+     - 9 s
 
 The tests ``golden`` (seed 1) and ``lbist_random`` (seed 2) also pass on the
 netlist, run with ``make gate-sim GATE_TEST=golden GATE_SEED=1`` and
