@@ -18,7 +18,8 @@ Targets not yet met or measured
        ``make pnr-large_256`` stop in the clock-tree stage,
        at 50% and at 40% core utilization. The ports are timed from a 20 ps
        minimum input delay against the propagated clock, whose insertion
-       delay is 200 to 370 ps, so the hold repair puts buffer strings behind
+       delay is 200 to 370 ps on the small build's
+       tree at the slow corner, so the hold repair puts buffer strings behind
        every ``chain_so`` and ``chan_in`` input and every reset load. It adds
        6,872 hold buffers for 2,937 endpoints, and detailed placement then
        fails on 111 of them (230 at 50%). The best figures, after placement

@@ -501,13 +501,13 @@ slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
      - Small build
      - Large build at 256 chains
    * - Standard cells, without fill and tap cells
-     - 43,158
+     - 43,134
      - not finished
    * - Cell area
-     - 6,776.0 um\ :sup:`2`
+     - 6,763.6 um\ :sup:`2`
      -
    * - Die area
-     - 13,470.6 um\ :sup:`2`
+     - 13,426.1 um\ :sup:`2`
      -
    * - Unrouted nets
      - 0
@@ -516,32 +516,29 @@ slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
      - 0
      -
    * - Worst setup slack, slow corner (``WC``)
-     - +213.6 ps
+     - +203.7 ps
      -
    * - Worst setup slack, fast corner (``BC``)
-     - +521.7 ps
+     - +533.6 ps
      -
    * - Worst hold slack, slow corner (``WC``)
-     - +83.6 ps
+     - +87.6 ps
      -
    * - Worst hold slack, fast corner (``BC``)
-     - +38.0 ps
+     - +41.2 ps
      -
 
-The small build's figures come from ``syn/pnr_report.tcl`` run on a flow
-started by hand with the command line of ``make pnr-small`` on four cores,
-on the RTL of the first revision that carried this configuration (before the
-warm-up lead moved into the session controller, the edge-taken ``sm_abort``,
-the reset value of the seed copy's zero flag and the APB setup guard). The
-flow took about 2 hours 10 minutes while other jobs shared the machine, most
-of it in the detailed router, which needed 7 iterations (14,820 violations
-after the first). Every timing figure is met with no exception. The clock tree
-adds 761 buffers and 195 inverters, and timing repair 3,729 buffers, most of
-them hold buffers behind the inputs.
+The small build's figures come from ``make pnr-small`` on eight cores. The
+flow took 3,225 s, most of it in the detailed router, which needed 5
+iterations (13,880 violations after the first). Every timing figure is met
+with no exception. The clock tree adds 769 buffers and 188 inverters, and
+timing repair 3,776 buffers, most of them hold buffers behind the inputs. An
+earlier run on the RTL before this release's last changes gave the same
+picture (+213.6 ps setup at ``WC``, +38.0 ps hold at ``BC``).
 
 The large build at 256 chains does not finish. Its ports are timed from a
 20 ps minimum input delay against the propagated clock, whose insertion delay
-is 200 to 370 ps, so the hold repair after the clock tree adds strings of
+is 200 to 370 ps on the small build's tree at the slow corner, so the hold repair after the clock tree adds strings of
 buffers behind every ``chain_so`` and ``chan_in`` input and every load of
 ``rst_n``: 6,872 buffers for 2,937 endpoints. Detailed placement then fails on
 111 of them at 40% utilization, and on 230 at 50%. After placement, with an

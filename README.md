@@ -124,7 +124,7 @@ All figures come from the make target named beside them, on the current tree.
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
-| Small build laid out at 533 MHz in ASAP7 | 43,158 cells, 13,470.6 um² die, 0 unrouted nets, 0 router DRC violations; setup slack +213.6 ps (slow corner) and +521.7 ps (fast), hold slack +83.6 ps (slow) and +38.0 ps (fast), on the RTL of an earlier revision (`doc/synthesis.rst`, Layout) | `make pnr-small` (outside CI) |
+| Small build laid out at 533 MHz in ASAP7 | 43,134 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations; setup slack +203.7 ps (slow corner) and +533.6 ps (fast), hold slack +87.6 ps (slow) and +41.2 ps (fast) | `make pnr-small` (outside CI) |
 | Large build at 256 chains laid out at 533 MHz in ASAP7 | not finished: detailed placement fails after the hold repair of the clock-tree stage | `make pnr-large_256` (outside CI) |
 
 The small build is laid out whole. The large build, at 66,479 cells, is past
@@ -146,6 +146,4 @@ run and pass. These were not met or not run:
 
 - the layout of the large build at 256 chains, which stops in the clock-tree
   stage (known issues), and any layout of the large build at full size;
-- gate-level simulation of the large build's netlist;
-- the small build's layout on the RTL of this release (see `doc/synthesis.rst`,
-  Layout, for the revision it ran on).
+- gate-level simulation of the large build's netlist.
