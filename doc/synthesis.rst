@@ -536,14 +536,14 @@ timing repair 3,776 buffers, most of them hold buffers behind the inputs. An
 earlier run on the RTL before this release's last changes gave the same
 picture (+213.6 ps setup at ``WC``, +38.0 ps hold at ``BC``).
 
-The large build at 256 chains does not finish. Its ports are timed from a
-20 ps minimum input delay against the propagated clock, whose insertion delay
-is 200 to 370 ps on the small build's tree at the slow corner, so the hold repair after the clock tree adds strings of
-buffers behind every ``chain_so`` and ``chan_in`` input and every load of
-``rst_n``: 6,872 buffers for 2,937 endpoints. Detailed placement then fails on
-111 of them at 40% utilization, and on 230 at 50%. After placement, with an
-ideal clock, the design meets setup by +282.0 ps and hold by +18.7 ps. The
-known issues list the miss.
+The large build at 256 chains does not finish. Its ports are timed from a 20
+ps minimum input delay against the propagated clock, whose insertion delay is
+200 to 370 ps on the small build's tree at the slow corner, so the hold repair
+after the clock tree adds strings of buffers behind every ``chain_so`` and
+``chan_in`` input and every load of ``rst_n``: 6,872 buffers for 2,937
+endpoints. Detailed placement then fails on 111 of them at 40% utilization,
+and on 230 at 50%. After placement, with an ideal clock, the design meets
+setup by +282.0 ps and hold by +18.7 ps. The known issues list the miss.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
