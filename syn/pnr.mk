@@ -4,9 +4,8 @@ PNR_DIR := build/pnr
 PNR_BUILDS := small large_256
 PNR_VARIANT := pnr
 PNR_CORES ?= $(shell nproc)
-PNR_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
-  FLOW_VARIANT=$(PNR_VARIANT) NUM_CORES=$(PNR_CORES) RLB_BUILD=$*
+PNR_FLOW = $(FLOW_CALL) WORK_HOME=$(CURDIR)/$(PNR_DIR) FLOW_VARIANT=$(PNR_VARIANT) \
+  NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS))
 

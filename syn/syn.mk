@@ -6,9 +6,10 @@ SYN_BUILDS := large small
 SYN_VARIANT := base
 SYN_STAGES := results logs reports objects
 SYN_REPORTS = $(SYN_DIR)/reports/asap7/rlb_$*/$(SYN_VARIANT)
-SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) \
-  FLOW_VARIANT=$(SYN_VARIANT) NUM_CORES=2 RLB_BUILD=$*
+# Call the stock flow on the build of a pattern rule's stem
+FLOW_CALL = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk RLB_BUILD=$*
+SYN_FLOW = $(FLOW_CALL) WORK_HOME=$(CURDIR)/$(SYN_DIR) FLOW_VARIANT=$(SYN_VARIANT) NUM_CORES=2
 
 .PHONY: synth $(addprefix synth-,$(SYN_BUILDS))
 
