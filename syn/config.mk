@@ -49,9 +49,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-# The inputs are timed from a 20 ps minimum delay against the propagated clock,
-# so the hold repair after the clock tree adds buffer strings behind every input
-# and reset load. The large build with its port count needs the extra room.
+# The large build at 256 chains has the most ports for its size, and the hold
+# repair at its ports needs the extra room.
 RLB_UTILIZATION_large_256 := 40
 export CORE_UTILIZATION = $(or $(RLB_UTILIZATION_$(RLB_BUILD)),50)
 export PLACE_DENSITY = 0.60

@@ -11,7 +11,7 @@ if { ![file exists $spef] } {
   exit 1
 }
 read_spef $spef
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
 
 set failures {}
 set out [open $::env(REPORTS_DIR)/6_rlb_layout.rpt w]
