@@ -844,26 +844,30 @@ of ``sm_abort``. Its request cycle *Q* is defined like *R*, and it is
 arbitrated in cycle *Q* + 1. An abort while the block is not busy does nothing.
 An abort that is arbitrated while the block is busy ends the session:
 
-* every output follows the session schedule up to and including cycle *Q* + 2;
+* the memory pins and the repair outputs follow the session schedule up to and
+  including cycle *Q* + 2;
 * from cycle *Q* + 3 no memory is accessed, and the reads in flight are
   discarded: a read issued in cycle *Q* - ``RL`` or earlier still makes its fail
   event, and a later read makes none;
-* ``mem_test_en`` and the repair outputs keep their values of cycle *Q* + 2
-  until cycle *Q* + 2 + ``MAX_RL``;
+* ``mem_test_en`` and the repair outputs keep their values of cycle *Q* + 2,
+  and ``bist_active`` its value of cycle *Q* + 1, until cycle *Q* + 2 +
+  ``MAX_RL``;
 * in cycle *Q* + 3 + ``MAX_RL``, every ``mem_test_en`` and ``bist_active`` are
   low, ``STATUS.BUSY`` is low, and ``STATUS.ABORTED`` and
   ``IRQ_STATUS.ABORT`` are set. A start arbitrated in that cycle or later is
   served.
 
-``done``, ``pass`` and ``fail`` stay low, nothing is committed, and
+``done``, ``pass`` and ``fail`` stay low from *Q* + 2, nothing is committed, and
 ``MEM_STATUS`` keeps its cleared value. ``MEM_FAILS``, the log and
 ``LOG_DROPPED`` keep what they took. An abort arbitrated in cycle *E* - 1 still
 acts, so ``done`` does not rise. An abort arbitrated in *R* + 2 or *R* + 3 acts
-on that start before *B*: ``bist_active`` and ``done`` do not rise, and a
-refused start still sets ``CFG_ERROR`` and ``STATUS.CFG_ERR`` in cycle *B*. A
-start and an abort arbitrated in the same cycle while the block is busy: the
-abort acts and the start is ignored, and an ``sm_start`` ignored this way does
-not set ``SM_MISSED``.
+on that start before *B*: ``bist_active`` and ``done`` do not rise, and
+``CFG_ERROR`` and ``STATUS.CFG_ERR`` stay clear even for a configuration that
+the check refuses. When the start was accepted and the abort is arbitrated in
+*R* + 3, ``mem_test_en`` of the first pass's memories still rises in *B* =
+*Q* + 2, as the schedule has it. A start and an abort arbitrated in the same
+cycle while the block is busy: the abort acts and the start is ignored, and an
+``sm_start`` ignored this way does not set ``SM_MISSED``.
 
 The results of a session depend only on its configuration and the memories'
 contents and faults when it starts. A cell that a fault keeps from being written
