@@ -1,82 +1,91 @@
-# Gate-level checks of the small build's netlist, outside CI
+# Gate-level checks of the small build and of the large build at 256 chains, outside CI
 
 GATE_DIR := dv/gate
 GATE_BUILD := build/gate
-GATE_NETLIST := $(SYN_DIR)/results/asap7/rlb_small/$(SYN_VARIANT)/1_2_yosys.v
+GATE_BUILDS := small large_256
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_TEST ?= lbist_random
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 3600
 
-# The testbench takes the small build's parameters, which the wrapper checks
-GATE_PARAMS := $(filter -G%,$(file < rtl/rlb_small.f))
+# Netlist, testbench parameters and wrapper define of each build
+gate_netlist = $(SYN_DIR)/results/asap7/rlb_$(1)/$(SYN_VARIANT)/1_2_yosys.v
+GATE_PARAMS_small := $(filter -G%,$(file < rtl/rlb_small.f))
+GATE_PARAMS_large_256 := $(filter -G%,$(file < rtl/rlb_large.f)) -GNUM_CHAINS=256
+GATE_DEFINES_large_256 := -DRLB_GATE_LARGE_256
+GATE_MODELS_large_256 := $(filter %.sv,$(file < rtl/rlb_sim_models.f))
+
 GATE_VFLAGS := --binary --timing --assert --top-module tb_top --build-jobs 2 -Wno-fatal \
   -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique \
   +incdir+$(TB_DIR) +incdir+$(HEADER_DIR)
 GATE_TB_SOURCES := $(filter-out $(TB_DIR)/tb_top.sv,$(TB_SOURCES)) $(GATE_DIR)/rlb_top_gate.sv \
   $(TB_DIR)/tb_top.sv
 
-.PHONY: gate-test gate-netlist gate-sim gate-reset-x
+.PHONY: gate-test $(addprefix gate-netlist-,$(GATE_BUILDS)) $(addprefix gate-sim-,$(GATE_BUILDS)) \
+  $(addprefix gate-reset-x-,$(GATE_BUILDS))
 
-gate-test: gate-sim gate-reset-x
+gate-test: $(addprefix gate-sim-,$(GATE_BUILDS)) $(addprefix gate-reset-x-,$(GATE_BUILDS))
 
 # Rename the netlist's top so that the wrapper can take the name rlb_top
-gate-netlist:
-	@if [ ! -f $(GATE_NETLIST) ]; then \
-	  echo "[gate] FAIL no netlist at $(GATE_NETLIST), run make synth-small first"; exit 1; \
+$(addprefix gate-netlist-,$(GATE_BUILDS)): gate-netlist-%:
+	@if [ ! -f $(call gate_netlist,$*) ]; then \
+	  echo "[gate] FAIL no netlist at $(call gate_netlist,$*), run make synth-$* first"; exit 1; \
 	fi
 	@if [ "$(words $(GATE_CELLS))" -lt 6 ]; then \
 	  echo "[gate] FAIL no ASAP7 RVT cell models in $(GATE_CELL_DIR)"; exit 1; \
 	fi
-	@if [ -n "$$(find rtl/*.sv rtl/*.svh rtl/*.f syn/config.mk -newer $(GATE_NETLIST))" ]; then \
-	  echo "[gate] FAIL $(GATE_NETLIST) is older than the RTL, run make synth-small again"; exit 1; \
+	@if [ -n "$$(find rtl/*.sv rtl/*.svh rtl/*.f syn/config.mk -newer $(call gate_netlist,$*))" ]; then \
+	  echo "[gate] FAIL $(call gate_netlist,$*) is older than the RTL, run make synth-$* again"; exit 1; \
 	fi
-	@mkdir -p $(GATE_BUILD)
-	@sed 's/^module rlb_top(/module rlb_gate_netlist(/' $(GATE_NETLIST) >$(GATE_BUILD)/rlb_gate_netlist.v.new
-	@grep -q '^module rlb_gate_netlist(' $(GATE_BUILD)/rlb_gate_netlist.v.new || \
-	  { echo "[gate] FAIL no module rlb_top in $(GATE_NETLIST)"; exit 1; }
-	@cmp -s $(GATE_BUILD)/rlb_gate_netlist.v.new $(GATE_BUILD)/rlb_gate_netlist.v || \
-	  mv $(GATE_BUILD)/rlb_gate_netlist.v.new $(GATE_BUILD)/rlb_gate_netlist.v
-	@rm -f $(GATE_BUILD)/rlb_gate_netlist.v.new
+	@mkdir -p $(GATE_BUILD)/$*
+	@sed 's/^module rlb_top(/module rlb_gate_netlist(/' $(call gate_netlist,$*) \
+	  >$(GATE_BUILD)/$*/rlb_gate_netlist.v.new
+	@grep -q '^module rlb_gate_netlist(' $(GATE_BUILD)/$*/rlb_gate_netlist.v.new || \
+	  { echo "[gate] FAIL no module rlb_top in $(call gate_netlist,$*)"; exit 1; }
+	@cmp -s $(GATE_BUILD)/$*/rlb_gate_netlist.v.new $(GATE_BUILD)/$*/rlb_gate_netlist.v || \
+	  mv $(GATE_BUILD)/$*/rlb_gate_netlist.v.new $(GATE_BUILD)/$*/rlb_gate_netlist.v
+	@rm -f $(GATE_BUILD)/$*/rlb_gate_netlist.v.new
 
-$(GATE_BUILD)/tb_top/Vtb_top: $(GATE_BUILD)/rlb_gate_netlist.v $(GATE_DIR)/rlb_top_gate.sv $(TB_DEPS)
+$(GATE_BUILD)/%/tb_top/Vtb_top: $(GATE_BUILD)/%/rlb_gate_netlist.v $(GATE_DIR)/rlb_top_gate.sv $(TB_DEPS)
 	@mkdir -p $(@D)
-	@echo "[gate] building the top-level testbench on the netlist, log in $(@D)/build.log"
+	@echo "[gate] building the $* testbench on the netlist, log in $(@D)/build.log"
 	@start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_VFLAGS) $(GATE_PARAMS) $(MODEL_PKG) \
-	  $(GATE_TB_SOURCES) $(GATE_BUILD)/rlb_gate_netlist.v $(GATE_CELLS) $(MODEL_LIB) $(HEADER_LIB) \
-	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; \
-	  echo "[gate] FAIL building the testbench"; exit 1; }; \
-	echo "[gate] testbench built in $$(($$(date +%s) - start)) s"
+	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_VFLAGS) $(GATE_PARAMS_$*) $(GATE_DEFINES_$*) \
+	  $(MODEL_PKG) $(GATE_TB_SOURCES) $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_MODELS_$*) \
+	  $(GATE_CELLS) $(MODEL_LIB) $(HEADER_LIB) --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || \
+	  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the $* testbench"; exit 1; }; \
+	echo "[gate] $* testbench built in $$(($$(date +%s) - start)) s"
 
 # Run one top-level test on the netlist from random flop values
-gate-sim: gate-netlist
-	@$(MAKE) --no-print-directory $(MODEL_LIB) $(HEADER_LIB) $(GATE_BUILD)/tb_top/Vtb_top
-	@echo "[gate] $(GATE_TEST) seed $(GATE_SEED) on the netlist, log in $(GATE_BUILD)/$(GATE_TEST)_$(GATE_SEED).log"
+$(addprefix gate-sim-,$(GATE_BUILDS)): gate-sim-%: gate-netlist-%
+	@$(MAKE) --no-print-directory $(MODEL_LIB) $(HEADER_LIB) $(GATE_BUILD)/$*/tb_top/Vtb_top
+	@echo "[gate] $* $(GATE_TEST) seed $(GATE_SEED) on the netlist, log in $(GATE_BUILD)/$*/$(GATE_TEST)_$(GATE_SEED).log"
 	@start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(GATE_BUILD)/tb_top/Vtb_top +verilator+rand+reset+2 \
+	timeout $(GATE_TIMEOUT) $(GATE_BUILD)/$*/tb_top/Vtb_top +verilator+rand+reset+2 \
 	  +verilator+seed+$(GATE_SEED) +test=$(GATE_TEST) +seed=$(GATE_SEED) \
-	  >$(GATE_BUILD)/$(GATE_TEST)_$(GATE_SEED).log 2>&1; \
+	  >$(GATE_BUILD)/$*/$(GATE_TEST)_$(GATE_SEED).log 2>&1; \
 	seconds=$$(($$(date +%s) - start)); \
-	grep -h "signature\|sessions accepted\|^TEST" $(GATE_BUILD)/$(GATE_TEST)_$(GATE_SEED).log; \
-	if grep -q "^TEST PASSED" $(GATE_BUILD)/$(GATE_TEST)_$(GATE_SEED).log; then \
-	  echo "[gate] PASS $(GATE_TEST) in $$seconds s"; \
+	grep -h "signature\|sessions accepted\|^TEST" $(GATE_BUILD)/$*/$(GATE_TEST)_$(GATE_SEED).log; \
+	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/$(GATE_TEST)_$(GATE_SEED).log; then \
+	  echo "[gate] PASS $* $(GATE_TEST) in $$seconds s"; \
 	else \
-	  tail -n 15 $(GATE_BUILD)/$(GATE_TEST)_$(GATE_SEED).log; echo "[gate] FAIL $(GATE_TEST) in $$seconds s"; exit 1; \
+	  tail -n 15 $(GATE_BUILD)/$*/$(GATE_TEST)_$(GATE_SEED).log; \
+	  echo "[gate] FAIL $* $(GATE_TEST) in $$seconds s"; exit 1; \
 	fi
 
 # Leave reset from X in four-state simulation with the platform's own flop models
-gate-reset-x: gate-netlist
-	@echo "[gate] reset from X in Icarus, log in $(GATE_BUILD)/reset_x.log"
+$(addprefix gate-reset-x-,$(GATE_BUILDS)): gate-reset-x-%: gate-netlist-%
+	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
 	@start=$$(date +%s); \
-	$(IVERILOG) -g2012 -o $(GATE_BUILD)/tb_gate_reset.vvp $(GATE_DIR)/tb_gate_reset.sv \
-	  $(GATE_DIR)/rlb_top_gate.sv $(GATE_BUILD)/rlb_gate_netlist.v $(GATE_CELLS) >$(GATE_BUILD)/reset_x.log 2>&1 && \
-	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/tb_gate_reset.vvp >>$(GATE_BUILD)/reset_x.log 2>&1; \
+	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/tb_gate_reset.vvp \
+	  $(GATE_DIR)/tb_gate_reset.sv $(GATE_DIR)/rlb_top_gate.sv $(GATE_BUILD)/$*/rlb_gate_netlist.v \
+	  $(GATE_MODELS_$*) $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
+	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_gate_reset.vvp >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
 	seconds=$$(($$(date +%s) - start)); \
-	grep -v "sorry: ifnone" $(GATE_BUILD)/reset_x.log | tail -n 25; \
-	if grep -q "^TEST PASSED" $(GATE_BUILD)/reset_x.log; then \
-	  echo "[gate] PASS reset from X in $$seconds s"; \
+	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
+	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \
+	  echo "[gate] PASS $* reset from X in $$seconds s"; \
 	else \
-	  echo "[gate] FAIL reset from X in $$seconds s"; exit 1; \
+	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
 	fi

@@ -2,7 +2,8 @@
 
 // The testbench instantiates rlb_top with the build's parameters. The netlist
 // has none, so this wrapper takes them, checks them against the synthesized
-// small build and connects the ports by name.
+// build and connects the ports by name. RLB_GATE_LARGE_256 selects the large
+// build at 256 chains, and the small build is the default.
 module rlb_top #(
     parameter int NUM_CHAINS = 64,
     parameter int MAX_CHAIN_LENGTH = 512,
@@ -44,11 +45,19 @@ module rlb_top #(
 );
 
   // Refuse any build but the synthesized one
+`ifdef RLB_GATE_LARGE_256
+  if (NUM_CHAINS != 256 || MAX_CHAIN_LENGTH != 256 || LONGEST_CHAIN != 256 || NUM_CHANNELS != 16 ||
+      PRPG_WIDTH != 64 || DECOMP_WIDTH != 64 || MISR_WIDTH != 64 || NUM_DOMAINS != 8 ||
+      NUM_GROUPS != 32 || SEED_ENTRIES != 16 || MASK_ENTRIES != 64) begin : g_bad_build
+    $error("the gate-level netlist is the large build at 256 chains");
+  end
+`else
   if (NUM_CHAINS != 64 || MAX_CHAIN_LENGTH != 512 || LONGEST_CHAIN != 512 || NUM_CHANNELS != 4 ||
       PRPG_WIDTH != 32 || DECOMP_WIDTH != 64 || MISR_WIDTH != 32 || NUM_DOMAINS != 8 ||
       NUM_GROUPS != 8 || SEED_ENTRIES != 16 || MASK_ENTRIES != 64) begin : g_bad_build
-    $error("the gate-level netlist is the small build only");
+    $error("the gate-level netlist is the small build");
   end
+`endif
 
   rlb_gate_netlist u_netlist (
       .clk(clk),

@@ -3,8 +3,21 @@
 `timescale 1ns / 10ps
 
 module tb_gate_reset;
+`ifdef RLB_GATE_LARGE_256
+  localparam int NUM_CHAINS = 256;
+  localparam int MAX_CHAIN_LENGTH = 256;
+  localparam int NUM_CHANNELS = 16;
+  localparam int PRPG_WIDTH = 64;
+  localparam int MISR_WIDTH = 64;
+  localparam int NUM_GROUPS = 32;
+`else
   localparam int NUM_CHAINS = 64;
+  localparam int MAX_CHAIN_LENGTH = 512;
   localparam int NUM_CHANNELS = 4;
+  localparam int PRPG_WIDTH = 32;
+  localparam int MISR_WIDTH = 32;
+  localparam int NUM_GROUPS = 8;
+`endif
   localparam int NUM_DOMAINS = 8;
 
   // The reset takes effect at the end of its first low cycle, so one cycle is enough
@@ -40,7 +53,17 @@ module tb_gate_reset;
   integer                    errors;
   integer                    cycle;
 
-  rlb_top u_dut (.*);
+  rlb_top #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .MAX_CHAIN_LENGTH(MAX_CHAIN_LENGTH),
+      .LONGEST_CHAIN(MAX_CHAIN_LENGTH),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .PRPG_WIDTH(PRPG_WIDTH),
+      .MISR_WIDTH(MISR_WIDTH),
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_dut (
+      .*
+  );
 
   // Report one output that is not 0 or 1
   task check_known(input [8*12-1:0] name, input [63:0] value, input integer width);
@@ -68,7 +91,7 @@ module tb_gate_reset;
       check_known("irq", {63'd0, irq}, 1);
       check_known("pready", {63'd0, pready}, 1);
       check_known("pslverr", {63'd0, pslverr}, 1);
-      check_known("chan_out", {60'd0, chan_out}, NUM_CHANNELS);
+      check_known("chan_out", {{(64 - NUM_CHANNELS){1'b0}}, chan_out}, NUM_CHANNELS);
     end
   endtask
 
