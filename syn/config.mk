@@ -3,27 +3,35 @@
 RLB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Select the build
-# large and small are the shipped builds, which make synth times. large_256 is
-# the large build at 256 chains for layout: the same 16 channels, 64-stage ring
-# and PRPG, 64-bit MISR, 32 groups and history, with one mask-table macro
-# instead of four.
+# large and small are the shipped LBIST builds, which make synth times. large_256
+# is the large build at 256 chains for layout: the same 16 channels, 64-stage
+# ring and PRPG, 64-bit MISR, 32 groups and history, with one mask-table macro
+# instead of four. mbist_soc and mbist_small are the SRAM BIST builds.
 RLB_BUILD ?= large
 RLB_PARAM_FILE_large := rtl/rlb_large.f
 RLB_PARAM_FILE_large_256 := rtl/rlb_large.f
 RLB_PARAM_FILE_small := rtl/rlb_small.f
+RLB_PARAM_FILE_mbist_soc := rtl/mbist/rlb_mbist_soc.f
+RLB_PARAM_FILE_mbist_small := rtl/mbist/rlb_mbist_small.f
 RLB_OVERRIDES_large_256 := NUM_CHAINS 256
 RLB_PARAMS := $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(file < $(RLB_ROOT)/$(RLB_PARAM_FILE_$(RLB_BUILD))))))
 
+# Top, sources and constraints of the block that the build belongs to
+RLB_MBIST := $(filter mbist_%,$(RLB_BUILD))
+RLB_TOP := $(if $(RLB_MBIST),rlb_mbist_top,rlb_top)
+RLB_FILE_LIST := $(if $(RLB_MBIST),rtl/mbist/rlb_mbist_files.f,rtl/rlb_files.f)
+RLB_SDC := $(if $(RLB_MBIST),syn/mbist_constraint.sdc,syn/constraint.sdc)
+
 export PLATFORM = asap7
-export DESIGN_NAME = rlb_top
+export DESIGN_NAME = $(RLB_TOP)
 export DESIGN_NICKNAME = rlb_$(RLB_BUILD)
 
 # Read the sources and the build's parameters from the file lists
 # A later override of a parameter takes precedence over the file list's value.
-export VERILOG_FILES = $(addprefix $(RLB_ROOT)/,$(filter %.sv,$(file < $(RLB_ROOT)/rtl/rlb_files.f)))
+export VERILOG_FILES = $(addprefix $(RLB_ROOT)/,$(filter %.sv,$(file < $(RLB_ROOT)/$(RLB_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(RLB_ROOT)/rtl
 export VERILOG_TOP_PARAMS = $(RLB_PARAMS) $(RLB_OVERRIDES_$(RLB_BUILD))
-export SDC_FILE = $(RLB_ROOT)/syn/constraint.sdc
+export SDC_FILE = $(RLB_ROOT)/$(RLB_SDC)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -33,8 +41,9 @@ export SYNTH_ARGS = -noabc
 # The flow black-boxes every cell of ADDITIONAL_LIBS, so the macros come from
 # the platform's LEF and Liberty and never from a behavioural model. The adder
 # map is left empty, so adders map to simple gates rather than the platform's
-# full-adder cells. The small build's mask table is flops.
-ifneq ($(RLB_BUILD),small)
+# full-adder cells. The small build's mask table is flops, and the SRAM BIST
+# block has no RAM.
+ifneq ($(filter large large_256,$(RLB_BUILD)),)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export MACRO_PLACE_HALO = 2 2

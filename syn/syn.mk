@@ -2,7 +2,9 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := build/syn
-SYN_BUILDS := large small
+SYN_BUILDS := large small mbist_soc mbist_small
+# The large build at 256 chains is synthesized for its gate-level checks
+SYN_EXTRA_BUILDS := large_256
 SYN_VARIANT := base
 SYN_STAGES := results logs reports objects
 SYN_REPORTS = $(SYN_DIR)/reports/asap7/rlb_$*/$(SYN_VARIANT)
@@ -11,12 +13,12 @@ FLOW_CALL = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefil
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk RLB_BUILD=$*
 SYN_FLOW = $(FLOW_CALL) WORK_HOME=$(CURDIR)/$(SYN_DIR) FLOW_VARIANT=$(SYN_VARIANT) NUM_CORES=2
 
-.PHONY: synth $(addprefix synth-,$(SYN_BUILDS))
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS) $(SYN_EXTRA_BUILDS))
 
 synth: $(addprefix synth-,$(SYN_BUILDS))
 
 # Run the stock flow from a clean folder, then time the netlist at both corners
-$(addprefix synth-,$(SYN_BUILDS)): synth-%:
+$(addprefix synth-,$(SYN_BUILDS) $(SYN_EXTRA_BUILDS)): synth-%:
 	@echo "[synth] $* build with the stock flow, log in $(SYN_DIR)/synth_$*.log"
 	@rm -rf $(foreach stage,$(SYN_STAGES),$(SYN_DIR)/$(stage)/asap7/rlb_$*/$(SYN_VARIANT))
 	@mkdir -p $(SYN_REPORTS)

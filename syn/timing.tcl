@@ -21,6 +21,9 @@ proc unit_of { pin } {
   if { [regexp {^\\?(u_[a-z_]+)[./]} $name match unit] } {
     return $unit
   }
+  if { [regexp {^\\?g_mem\[([0-9]+)\][./](u_[a-z_]+)[./]} $name match mem unit] } {
+    return "${unit}_$mem"
+  }
   if { [regexp {^[a-z_]+(\[[0-9]+\])?$} $name] } {
     return port
   }
@@ -172,62 +175,95 @@ proc focus_row { channel label delay corner args } {
     [logic_depth $path_end] [get_full_name [path_start $path_end]] [get_full_name [$path_end pin]]]
 }
 
-# Expect one macro per 256 chains where the table is over the 4,096 bits that
-# rlb_ram_sp keeps in flops
-set top_params [dict create {*}$::env(VERILOG_TOP_PARAMS)]
-set chains [dict get $top_params NUM_CHAINS]
-set mask_entries [dict get $top_params MASK_ENTRIES]
-set expected_macros [expr {$chains * $mask_entries > 4096 ? ($chains + 255) / 256 : 0}]
+if { $::env(DESIGN_NAME) == "rlb_top" } {
+  # Expect one macro per 256 chains where the table is over the 4,096 bits that
+  # rlb_ram_sp keeps in flops
+  set top_params [dict create {*}$::env(VERILOG_TOP_PARAMS)]
+  set chains [dict get $top_params NUM_CHAINS]
+  set mask_entries [dict get $top_params MASK_ENTRIES]
+  set expected_macros [expr {$chains * $mask_entries > 4096 ? ($chains + 255) / 256 : 0}]
 
-# Time a table in flops from its read flops and into its words
-# The address of a flop table ends at the read flops, through the word select.
-set missing_paths 0
-if { $expected_macros > 0 } {
-  set table_kind macro
-  set read_data [macro_pins $macros rd_out*]
-  set write_data [macro_pins $macros wd_in*]
-  set macro_controls [concat [macro_pins $macros addr_in*] [macro_pins $macros ce_in] \
-    [macro_pins $macros we_in]]
-} else {
-  set table_kind "table flop"
-  set read_data [get_cells -quiet u_compactor.u_mask_table.*read_data*]
-  set write_data [get_cells -quiet u_compactor.u_mask_table.*memory*]
-  set macro_controls $read_data
-}
-set active_mask [get_cells -quiet u_compactor.active_mask_q*]
-# Yosys names the ring after prpg_state where the PRPG spans the whole ring
-set ring [get_cells -quiet {u_pattern_gen.ring* u_pattern_gen.prpg_state*}]
-set channel_flops [get_cells -quiet u_pattern_gen.chan_q*]
-set phase_flops [get_cells -quiet u_pattern_gen.scan.ps_data*]
-set register_data [get_cells -quiet u_compactor.mask.rdata*]
-set unload_flops [get_cells -quiet u_chain_if.scan.so_data*]
-set tree_flops [get_cells -quiet u_compactor.comp.data*]
-set start_flops [get_cells -quiet {u_session_ctrl.ctl.start* u_session_ctrl.causes_q* \
-  u_session_ctrl.ctl.seed_load*}]
-
-# Count an empty group as missing, because an empty -from or -to times the whole design
-foreach group {read_data write_data macro_controls active_mask register_data ring channel_flops \
-  phase_flops unload_flops tree_flops start_flops} {
-  if { [llength [set $group]] == 0 } {
-    puts "rlb: no objects in $group"
-    incr missing_paths
+  # Time a table in flops from its read flops and into its words
+  # The address of a flop table ends at the read flops, through the word select.
+  set missing_paths 0
+  if { $expected_macros > 0 } {
+    set table_kind macro
+    set read_data [macro_pins $macros rd_out*]
+    set write_data [macro_pins $macros wd_in*]
+    set macro_controls [concat [macro_pins $macros addr_in*] [macro_pins $macros ce_in] \
+      [macro_pins $macros we_in]]
+  } else {
+    set table_kind "table flop"
+    set read_data [get_cells -quiet u_compactor.u_mask_table.*read_data*]
+    set write_data [get_cells -quiet u_compactor.u_mask_table.*memory*]
+    set macro_controls $read_data
   }
-}
+  set active_mask [get_cells -quiet u_compactor.active_mask_q*]
+  # Yosys names the ring after prpg_state where the PRPG spans the whole ring
+  set ring [get_cells -quiet {u_pattern_gen.ring* u_pattern_gen.prpg_state*}]
+  set channel_flops [get_cells -quiet u_pattern_gen.chan_q*]
+  set phase_flops [get_cells -quiet u_pattern_gen.scan.ps_data*]
+  set register_data [get_cells -quiet u_compactor.mask.rdata*]
+  set unload_flops [get_cells -quiet u_chain_if.scan.so_data*]
+  set tree_flops [get_cells -quiet u_compactor.comp.data*]
+  set start_flops [get_cells -quiet {u_session_ctrl.ctl.start* u_session_ctrl.causes_q* \
+    u_session_ctrl.ctl.seed_load*}]
 
-puts $out "\nfocus paths, setup at the slow corner, hold at the fast corner"
-puts $out [format "%-40s %9s %6s %s" path slack depth "start -> end (worst bit)"]
-focus_row $out "mask read to active mask" max WC -from $read_data -to $active_mask
-focus_row $out "mask read-modify-write" max WC -from $read_data -to $write_data
-focus_row $out "mask read to register read data" max WC -from $read_data -to $register_data
-focus_row $out "$table_kind address and enables" max WC -to $macro_controls
-focus_row $out "ring step" max WC -from [all_registers] -to $ring
-focus_row $out "injectors into the ring" max WC -from $channel_flops -to $ring
-focus_row $out "ring to phase shifter" max WC -from $ring -to $phase_flops
-focus_row $out "start check into start_q" max WC -to $start_flops
-focus_row $out "active mask into compactor trees" max WC -from $active_mask -to $tree_flops
-focus_row $out "unload flops into compactor trees" max WC -from $unload_flops -to $tree_flops
-focus_row $out "hold at $table_kind inputs" min BC -to [concat $macro_controls $write_data]
-focus_row $out "hold from $table_kind outputs" min BC -from $read_data
+  # Count an empty group as missing, because an empty -from or -to times the whole design
+  foreach group {read_data write_data macro_controls active_mask register_data ring channel_flops \
+    phase_flops unload_flops tree_flops start_flops} {
+    if { [llength [set $group]] == 0 } {
+      puts "rlb: no objects in $group"
+      incr missing_paths
+    }
+  }
+
+  puts $out "\nfocus paths, setup at the slow corner, hold at the fast corner"
+  puts $out [format "%-40s %9s %6s %s" path slack depth "start -> end (worst bit)"]
+  focus_row $out "mask read to active mask" max WC -from $read_data -to $active_mask
+  focus_row $out "mask read-modify-write" max WC -from $read_data -to $write_data
+  focus_row $out "mask read to register read data" max WC -from $read_data -to $register_data
+  focus_row $out "$table_kind address and enables" max WC -to $macro_controls
+  focus_row $out "ring step" max WC -from [all_registers] -to $ring
+  focus_row $out "injectors into the ring" max WC -from $channel_flops -to $ring
+  focus_row $out "ring to phase shifter" max WC -from $ring -to $phase_flops
+  focus_row $out "start check into start_q" max WC -to $start_flops
+  focus_row $out "active mask into compactor trees" max WC -from $active_mask -to $tree_flops
+  focus_row $out "unload flops into compactor trees" max WC -from $unload_flops -to $tree_flops
+  focus_row $out "hold at $table_kind inputs" min BC -to [concat $macro_controls $write_data]
+  focus_row $out "hold from $table_kind outputs" min BC -from $read_data
+} else {
+  # Time the paths into each unit of the SRAM BIST block
+  puts $out "\nfocus paths, setup at the slow corner, hold at the fast corner"
+  puts $out [format "%-40s %9s %6s %s" path slack depth "start -> end (worst bit)"]
+  set missing_paths 0
+  set register_names [dict create]
+  foreach register [all_registers -cells] {
+    dict set register_names [get_full_name $register] 1
+  }
+  foreach {label pattern} {
+    "into the register file" u_regfile.*
+    "into the controller" u_ctrl.*
+    "into the sequencer" u_seq.*
+    "into the fail log" u_fail_log.*
+    "into the memory ports" g_mem*u_port.*
+    "into the analyzers" g_mem*u_bira.*
+  } {
+    set flops {}
+    foreach cell [get_cells -quiet $pattern] {
+      if { [dict exists $register_names [get_full_name $cell]] } {
+        lappend flops $cell
+      }
+    }
+    if { [llength $flops] == 0 } {
+      puts "rlb: no flops match $pattern"
+      incr missing_paths
+      continue
+    }
+    focus_row $out $label max WC -to $flops
+  }
+  focus_row $out "hold anywhere" min BC
+}
 close $out
 
 # Keep the full paths for reading
@@ -237,20 +273,25 @@ report_checks -path_delay max -corner WC -from [all_registers] -to [all_register
   -group_path_count $worst_count -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $path_file
 report_checks -path_delay min -corner BC -group_path_count $worst_count -endpoint_path_count 1 \
   -digits 1 >> $path_file
-report_checks -path_delay max -corner WC -from $read_data -to $write_data -fields {fanout cap slew} \
-  -digits 1 >> $path_file
-report_checks -path_delay max -corner WC -from $read_data -to $active_mask \
-  -fields {fanout cap slew} -digits 1 >> $path_file
-report_checks -path_delay max -corner WC -from [all_registers] -to $ring \
-  -fields {fanout cap slew} -digits 1 >> $path_file
-report_checks -path_delay max -corner WC -to $start_flops -fields {fanout cap slew} -digits 1 \
-  >> $path_file
-report_checks -path_delay max -corner WC -from $active_mask -to $tree_flops \
-  -fields {fanout cap slew} -digits 1 >> $path_file
+if { $::env(DESIGN_NAME) == "rlb_top" } {
+  report_checks -path_delay max -corner WC -from $read_data -to $write_data -fields {fanout cap slew} \
+    -digits 1 >> $path_file
+  report_checks -path_delay max -corner WC -from $read_data -to $active_mask \
+    -fields {fanout cap slew} -digits 1 >> $path_file
+  report_checks -path_delay max -corner WC -from [all_registers] -to $ring \
+    -fields {fanout cap slew} -digits 1 >> $path_file
+  report_checks -path_delay max -corner WC -to $start_flops -fields {fanout cap slew} -digits 1 \
+    >> $path_file
+  report_checks -path_delay max -corner WC -from $active_mask -to $tree_flops \
+    -fields {fanout cap slew} -digits 1 >> $path_file
+}
 
 puts "rlb: wrote $report_file and $path_file"
 
 # Fail on a wrong macro count or a missing path group, which would otherwise read as a pass
+if { $::env(DESIGN_NAME) != "rlb_top" } {
+  set expected_macros 0
+}
 if { [llength $macros] != $expected_macros || $missing_paths > 0 } {
   puts "rlb: [llength $macros] macros for $expected_macros expected and $missing_paths path groups with no path"
   exit 1
