@@ -112,7 +112,7 @@ port_if
      - ``mem_test_en[m]`` one cycle later
    * - ``active[m]``
      - ctrl
-     - memory *m* takes the slots of the pass; stable from *P* - 1 to *D* + 1
+     - memory *m* takes the slots of the pass; stable from *P* - 1 to *D*
    * - ``load_repair[m]``, ``repair_mode[m]``
      - ctrl
      - high in *P* - 1 of a pass of memory *m*: the repair outputs load the

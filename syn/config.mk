@@ -14,7 +14,7 @@ RLB_PARAM_FILE_small := rtl/rlb_small.f
 RLB_PARAM_FILE_mbist_soc := rtl/mbist/rlb_mbist_soc.f
 RLB_PARAM_FILE_mbist_small := rtl/mbist/rlb_mbist_small.f
 RLB_OVERRIDES_large_256 := NUM_CHAINS 256
-RLB_PARAMS := $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(file < $(RLB_ROOT)/$(RLB_PARAM_FILE_$(RLB_BUILD))))))
+RLB_PARAMS := $(subst ",,$(subst =, ,$(patsubst -G%,%,$(filter -G%,$(file < $(RLB_ROOT)/$(RLB_PARAM_FILE_$(RLB_BUILD)))))))
 
 # Top, sources and constraints of the block that the build belongs to
 RLB_MBIST := $(filter mbist_%,$(RLB_BUILD))
