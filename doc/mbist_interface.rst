@@ -662,9 +662,10 @@ does nothing and does not stop a start in the same cycle.
 The block is *busy* from cycle *R* + 2 of a start that wins arbitration until
 the cycle before ``done`` rises, or until the end of an abort (below). A start
 arbitrated while the block is busy is ignored and sets
-``IRQ_STATUS.START_IGNORED``. An ``sm_start`` ignored because the block is busy
-also sets ``STATUS.SM_MISSED``, and the running session then ends with
-``fail``, because the safety manager cannot tell that session from its own.
+``IRQ_STATUS.START_IGNORED`` in cycle *R* + 2 of that request. An ``sm_start``
+ignored because the block is busy also sets ``STATUS.SM_MISSED`` in that cycle,
+and the running session then ends with ``fail``, because the safety manager
+cannot tell that session from its own.
 
 When a start wins arbitration, ``done``, ``pass``, ``fail``, ``CFG_ERROR``,
 ``STATUS.ABORTED``, ``CFG_ERR`` and ``SM_MISSED``, every ``MEM_STATUS`` and
