@@ -200,18 +200,26 @@ only by an APB write to the repair registers, by the commit at the end of a
 session, or by ``repair_rst_n``.
 
 ``mem_test_en`` rises at least two cycles before a memory's first test access
-and falls only after its last read word has been sampled. A memory that is not
-selected keeps ``mem_test_en`` low for the whole session and is never accessed.
+and, at a normal end or an abort, falls only after its last read word has been
+sampled. A reset by ``rst_n`` ends test mode at once instead, with reads still
+in flight, and the repair outputs then follow the repair registers from the
+next cycle. A memory that is not selected keeps ``mem_test_en`` low for the
+whole session and is never accessed. The wrapper must hold functional accesses
+for two cycles after ``mem_test_en`` falls, because a repair output change in
+the cycle in which it falls applies from two cycles later.
 
 Repair outputs
 ~~~~~~~~~~~~~~
 
 In a cycle in which ``mem_test_en[m]`` is low, the repair outputs of memory *m*
 equal its repair registers as they were in the cycle before. In a cycle in
-which it is high, they hold the value of the pass in progress, loaded in the
-pass's first cycle *P* (see Passes): zero in an analysis pass, the memory's
+which it is high, they hold the value of the memory's latest pass, loaded in
+the pass's first cycle *P* (see Passes): zero in an analysis pass, the memory's
 analysis solution in a retest pass, and the repair registers as they were in
-cycle *P* - 1 in a go/no-go pass.
+cycle *P* - 1 in a go/no-go pass. The one exception is cycle *E* of a repair
+session (see Session end), in which every selected memory already shows the
+value that the commit writes to its registers, so its repair outputs do not
+change when it returns to functional use.
 
 Reset
 -----
@@ -260,6 +268,8 @@ nothing, in these cases:
 * a write to ``SESSION_CFG``, ``BACKGROUND``, ``PAUSE_CYCLES``, an ``ALGO``
   entry or a repair register while the block is busy or ``LOCK`` is set;
 * a read or write of a repair register while ``repair_rst_n`` is low.
+
+Each condition is evaluated in the access's decision cycle.
 
 A write to a read-only register is ignored without an error. ``pstrb`` selects
 the bytes written, and bytes with a low strobe keep their value. It is ignored
@@ -657,13 +667,15 @@ was low, so a pulse held for several cycles is one request. Requests are
 arbitrated in cycle *R* + 1 with this priority: abort, then ``sm_start``, then
 the APB start. A start that loses to ``sm_start``, or to an abort that acts on a
 busy block, in the same cycle is ignored. An abort that finds the block idle
-does nothing and does not stop a start in the same cycle.
+does nothing and does not stop a start in the same cycle. Every ignored start,
+including one that loses a tie, sets ``IRQ_STATUS.START_IGNORED`` in cycle
+*R* + 2.
 
 The block is *busy* from cycle *R* + 2 of a start that wins arbitration until
 the cycle before ``done`` rises, or until the end of an abort (below). A start
-arbitrated while the block is busy is ignored and sets
-``IRQ_STATUS.START_IGNORED`` in cycle *R* + 2 of that request. An ``sm_start``
-ignored because the block is busy also sets ``STATUS.SM_MISSED`` in that cycle,
+arbitrated while the block is busy is ignored. An ``sm_start`` ignored because
+the block is busy also sets ``STATUS.SM_MISSED`` in cycle *R* + 2 of that
+request,
 and the running session then ends with ``fail``, because the safety manager
 cannot tell that session from its own.
 
@@ -720,8 +732,12 @@ For a pass that begins in cycle *P*:
   memory ports in cycle *P* + 2 + *n*;
 * with the last slot in cycle *Z* = *P* + 1 + ``SLOTS``, the next pass begins,
   or the session ends, in cycle *Z* + ``MAX_RL`` + 6;
-* ``mem_test_en`` of a memory stays high from *P* through *Z* + ``MAX_RL`` + 5,
-  so it stays high across consecutive passes of the same memory.
+* in a go/no-go session, ``mem_test_en`` of a memory stays high from *P*
+  through *Z* + ``MAX_RL`` + 5, so it stays high across consecutive passes of
+  the same memory;
+* in a repair session, ``mem_test_en`` of a memory stays high from *P* of its
+  first pass through *E* - 1, so a memory never returns to functional use
+  between its passes or before the commit.
 
 A pass thus takes ``SLOTS`` + ``MAX_RL`` + 7 cycles from its first cycle to the
 next pass's, which is at most 9 cycles beyond its slots.
@@ -804,7 +820,11 @@ After the last pass, with its last slot in cycle *Z*, the session ends in cycle
 * ``done`` rises, ``bist_active`` is low, and ``pass`` or ``fail`` is set;
 * every ``MEM_STATUS`` shows the memory's final state, spares and bad spares;
 * ``IRQ_STATUS.DONE``, and ``FAIL`` with ``fail``, are set;
-* in a repair session the repair registers hold the committed values.
+* in a repair session the repair registers hold the committed values, every
+  ``mem_test_en`` is low, and the repair outputs of every selected memory show
+  the committed value, or the unchanged registers of a memory that the commit
+  leaves alone. A ``repair_rst_n`` that clears the registers at the commit's
+  edge makes them follow the zero registers from *E* + 1.
 
 ``pass`` is high when every selected memory ended ``CLEAN`` or ``REPAIRED`` and
 no ``sm_start`` was missed, and ``fail`` is high otherwise. ``done``, ``pass``
@@ -842,7 +862,9 @@ Aborting a session
 
 An abort request comes from a write of one to ``CTRL.ABORT`` or a rising edge
 of ``sm_abort``. Its request cycle *Q* is defined like *R*, and it is
-arbitrated in cycle *Q* + 1. An abort while the block is not busy does nothing.
+arbitrated in cycle *Q* + 1. An abort while the block is not busy does
+nothing, and neither does an abort arbitrated while an earlier abort drains, up
+to and including cycle *Q* + 2 + ``MAX_RL`` of the earlier one.
 An abort that is arbitrated while the block is busy ends the session:
 
 * the memory pins and the repair outputs follow the session schedule up to and
@@ -850,8 +872,9 @@ An abort that is arbitrated while the block is busy ends the session:
 * from cycle *Q* + 3 no memory is accessed, and the reads in flight are
   discarded: a read issued in cycle *Q* - ``RL`` or earlier still makes its fail
   event, and a later read makes none;
-* ``mem_test_en`` and the repair outputs keep their values of cycle *Q* + 2,
-  and ``bist_active`` its value of cycle *Q* + 1, until cycle *Q* + 2 +
+* ``mem_test_en`` keeps its value of cycle *Q* + 2, and so do the repair
+  outputs of each memory whose ``mem_test_en`` is high then, and
+  ``bist_active`` keeps its value of cycle *Q* + 1, until cycle *Q* + 2 +
   ``MAX_RL``;
 * in cycle *Q* + 3 + ``MAX_RL``, every ``mem_test_en`` and ``bist_active`` are
   low, ``STATUS.BUSY`` is low, and ``STATUS.ABORTED`` and
