@@ -884,7 +884,8 @@ An abort that is arbitrated while the block is busy ends the session:
 ``done``, ``pass`` and ``fail`` stay low from *Q* + 2, nothing is committed, and
 ``MEM_STATUS`` keeps its cleared value. ``MEM_FAILS``, the log and
 ``LOG_DROPPED`` keep what they took. An abort arbitrated in cycle *E* - 1 still
-acts, so ``done`` does not rise. An abort arbitrated in *R* + 2 or *R* + 3 acts
+acts, so ``done`` does not rise and the repair outputs in *E* follow the
+registers. An abort arbitrated in *R* + 2 or *R* + 3 acts
 on that start before *B*: ``bist_active`` and ``done`` do not rise, and
 ``CFG_ERROR`` and ``STATUS.CFG_ERR`` stay clear even for a configuration that
 the check refuses. When the start was accepted and the abort is arbitrated in

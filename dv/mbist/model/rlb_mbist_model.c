@@ -1100,12 +1100,27 @@ static void schedule(int m, int64_t cycle, int *test_en, int *ce, int *we, uint3
     *test_en = *ce = *we = 0;
     *addr = 0;
     *wdata = 0;
-    if (g.completed && g.e >= 0 && cycle > g.e)
+    if (g.completed && g.e >= 0 && cycle >= g.e)
         pins_from_registers(m, g.repair_after[m], pins);
     else
         pins_from_registers(m, g.repair_before[m], pins);
-    if (index < 0 || !((g.passes[index].mems >> m) & 1))
+    if (index < 0)
         return;
+
+    /* A repair session keeps a memory in test mode from its first pass to the end,
+       showing the repair of its latest pass while other memories run */
+    if (!((g.passes[index].mems >> m) & 1)) {
+        if (!g.analysis)
+            return;
+        for (int earlier = index - 1; earlier >= 0; earlier--) {
+            if ((g.passes[earlier].mems >> m) & 1) {
+                *test_en = 1;
+                *pins = g.passes[earlier].pins[m];
+                return;
+            }
+        }
+        return;
+    }
     pass = &g.passes[index];
     *test_en = 1;
     *pins = pass->pins[m];

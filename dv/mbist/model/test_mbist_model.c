@@ -367,7 +367,7 @@ static void test_faulty_spares(void)
 
         CHECK(e == 430111 + 143369, "E %" PRId64, e);
         mbm_expect(2, e, &test_en, &ce, &we, &addr, &wdata, &row_en, &r0, &r1, &io_en, &i0, &i1);
-        CHECK(!test_en && row_en == 0, "old repair registers on the pins in E");
+        CHECK(!test_en && row_en == 2 && r1 == 10, "committed repair on the pins in E");
         mbm_expect(2, e + 1, &test_en, &ce, &we, &addr, &wdata, &row_en, &r0, &r1, &io_en, &i0,
                    &i1);
         CHECK(row_en == 2 && r1 == 10, "committed repair on the pins in E + 1");
