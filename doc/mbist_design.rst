@@ -95,7 +95,7 @@ gap across addresses, elements, pauses and backgrounds, and raises
 ``access`` for a March operation, ``element_first`` for the first slot of a
 March element and ``step`` for the last operation of an address step.
 ``down``, ``write``, ``invert`` and ``tag`` describe the operation.
-``seq_if.abort``, high in cycle *Q* + 2, ends the pass at once: no slot follows
+``seq_if.halt``, high in cycle *Q* + 2, ends the pass at once: no slot follows
 in *Q* + 3.
 
 port_if

@@ -6,17 +6,14 @@ package rlb_mbist_pkg;
   localparam int MAX_MEMS = 8;
   localparam int LANE_WIDTH = 16;
   localparam int MAX_ROWS = 4096;
-  localparam int MAX_COL_MUX = 8;
   localparam int MIN_DATA_WIDTH = 4;
   localparam int MAX_DATA_WIDTH = 64;
   localparam int MAX_SPARES = 2;
   localparam int MAX_READ_LATENCY = 2;
-  localparam int MAX_ANALYZERS = 6;
 
   // Widths at the build limits
   localparam int MAX_ROW_WIDTH = 12;
   localparam int MAX_COL_WIDTH = 3;
-  localparam int MAX_ADDR_WIDTH = MAX_ROW_WIDTH + MAX_COL_WIDTH;
   localparam int MAX_IO_WIDTH = 6;
   localparam int WORD_COUNT_WIDTH = 16;
   localparam int MEM_INDEX_WIDTH = 3;

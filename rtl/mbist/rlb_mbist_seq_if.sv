@@ -5,7 +5,7 @@ interface rlb_mbist_seq_if;
 
   // Cycle P of a pass, and the abort in cycle Q + 2
   logic start;
-  logic abort;
+  logic halt;
 
   // Pass settings, stable from cycle P - 1 to the end of the pass
   logic [WORD_COUNT_WIDTH-1:0] max_words;
@@ -17,20 +17,13 @@ interface rlb_mbist_seq_if;
 
   modport ctrl(
       output start,
-      output abort,
+      output halt,
       output max_words,
       output retest,
       output round,
       input last
   );
 
-  modport seq(
-      input start,
-      input abort,
-      input max_words,
-      input retest,
-      input round,
-      output last
-  );
+  modport seq(input start, input halt, input max_words, input retest, input round, output last);
 
 endinterface
