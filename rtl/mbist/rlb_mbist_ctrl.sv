@@ -210,7 +210,7 @@ module rlb_mbist_ctrl
 
   assign decide = (state_q == CTRL_RUN) && tail_q[TAIL_LENGTH-1];
   assign selected = cfg.cfg.mem_select[NUM_MEMS-1:0];
-  assign first_kind = cfg.cfg.analysis ? PASS_ANALYSIS : PASS_GO_NO_GO;
+  assign first_kind = cfg.cfg.analysis_en ? PASS_ANALYSIS : PASS_GO_NO_GO;
 
   always_comb begin
     for (int m = 0; m < NUM_MEMS; m++) begin
@@ -396,7 +396,7 @@ module rlb_mbist_ctrl
         round_q <= plan_round;
         max_words_q <= plan_words;
         remaining_q <= plan_remaining;
-        test_en_q <= cfg.cfg.analysis ? (test_en_q | plan_set) : plan_set;
+        test_en_q <= cfg.cfg.analysis_en ? (test_en_q | plan_set) : plan_set;
         active_q <= plan_set;
         load_repair_q <= plan_set;
         bira_clear_q <= (plan_kind == PASS_ANALYSIS) ? plan_set : '0;
@@ -404,7 +404,7 @@ module rlb_mbist_ctrl
       end else if (decide) begin
         test_en_q <= '0;
         analyze_q <= '0;
-        load_repair_q <= cfg.cfg.analysis ? selected : '0;
+        load_repair_q <= cfg.cfg.analysis_en ? selected : '0;
       end else if (state_q == CTRL_LAUNCH) begin
         seq_start_q <= 1'b1;
         analyze_q   <= bira_clear_q;
@@ -585,7 +585,7 @@ module rlb_mbist_ctrl
   end
 
   assign stat.cfg_error = cfg_error_q;
-  assign stat.commit = finish_done && cfg.cfg.analysis;
+  assign stat.commit = finish_done && cfg.cfg.analysis_en;
   assign stat.commit_mask = selected & settled;
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem

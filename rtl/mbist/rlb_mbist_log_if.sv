@@ -15,14 +15,7 @@ interface rlb_mbist_log_if;
   logic [FAIL_COUNT_WIDTH-1:0] dropped;
   logic drop;
 
-  modport log(
-      input pop,
-      input clear,
-      output count,
-      output head,
-      output dropped,
-      output drop
-  );
+  modport log(input pop, input clear, output count, output head, output dropped, output drop);
 
   modport regfile(output pop, input count, input head, input dropped, input drop);
 

@@ -138,10 +138,10 @@ package rlb_mbist_pkg;
   function automatic element_t element_from_word(input logic [31:0] word);
     element_t element;
     element.pause = word[0];
-    element.down = word[1];
-    element.nops = word[4:2];
+    element.down  = word[1];
+    element.nops  = word[4:2];
     for (int k = 0; k < MAX_OPS; k++) begin
-      element.write[k] = word[16+2*k];
+      element.write[k]  = word[16+2*k];
       element.invert[k] = word[17+2*k];
     end
     return element;
@@ -149,8 +149,8 @@ package rlb_mbist_pkg;
 
   function automatic logic [31:0] element_to_word(input element_t element);
     logic [31:0] word = '0;
-    word[0] = element.pause;
-    word[1] = element.down;
+    word[0]   = element.pause;
+    word[1]   = element.down;
     word[4:2] = element.nops;
     for (int k = 0; k < MAX_OPS; k++) begin
       word[16+2*k] = element.write[k];
@@ -162,7 +162,7 @@ package rlb_mbist_pkg;
   // Shadowed session configuration
   typedef struct packed {
     logic [MAX_MEMS-1:0] mem_select;
-    logic analysis;
+    logic analysis_en;
     logic serial;
     logic fast_row;
     logic [ALGO_LENGTH_WIDTH-1:0] algo_length;

@@ -15,41 +15,41 @@ module rlb_mbist_top
     localparam int DATA_WIDTH = max_lane(MEM_DATA_WIDTH, NUM_MEMS),
     localparam int IO_WIDTH = index_bits(DATA_WIDTH)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    repair_rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     repair_rst_n,
     // APB4 slave
-    input  logic [                            15:0] paddr,
-    input  logic                                    psel,
-    input  logic                                    penable,
-    input  logic                                    pwrite,
-    input  logic [                            31:0] pwdata,
-    input  logic [                             3:0] pstrb,
-    input  logic [                             2:0] pprot,
-    output logic [                            31:0] prdata,
-    output logic                                    pready,
-    output logic                                    pslverr,
+    input  logic [                             15:0] paddr,
+    input  logic                                     psel,
+    input  logic                                     penable,
+    input  logic                                     pwrite,
+    input  logic [                             31:0] pwdata,
+    input  logic [                              3:0] pstrb,
+    input  logic [                              2:0] pprot,
+    output logic [                             31:0] prdata,
+    output logic                                     pready,
+    output logic                                     pslverr,
     // Safety manager
-    input  logic                                    sm_start,
-    input  logic                                    sm_abort,
+    input  logic                                     sm_start,
+    input  logic                                     sm_abort,
     // Memory test ports
-    output logic [                    NUM_MEMS-1:0] mem_test_en,
-    output logic [                    NUM_MEMS-1:0] mem_ce,
-    output logic [                    NUM_MEMS-1:0] mem_we,
-    output logic [         NUM_MEMS*ADDR_WIDTH-1:0] mem_addr,
-    output logic [         NUM_MEMS*DATA_WIDTH-1:0] mem_wdata,
-    input  logic [         NUM_MEMS*DATA_WIDTH-1:0] mem_rdata,
+    output logic [                     NUM_MEMS-1:0] mem_test_en,
+    output logic [                     NUM_MEMS-1:0] mem_ce,
+    output logic [                     NUM_MEMS-1:0] mem_we,
+    output logic [          NUM_MEMS*ADDR_WIDTH-1:0] mem_addr,
+    output logic [          NUM_MEMS*DATA_WIDTH-1:0] mem_wdata,
+    input  logic [          NUM_MEMS*DATA_WIDTH-1:0] mem_rdata,
     // Repair
     output logic [          NUM_MEMS*MAX_SPARES-1:0] repair_row_en,
     output logic [NUM_MEMS*MAX_SPARES*ROW_WIDTH-1:0] repair_row_addr,
     output logic [          NUM_MEMS*MAX_SPARES-1:0] repair_io_en,
     output logic [ NUM_MEMS*MAX_SPARES*IO_WIDTH-1:0] repair_io_index,
     // Result
-    output logic                                    bist_active,
-    output logic                                    done,
-    output logic                                    pass,
-    output logic                                    fail,
-    output logic                                    irq
+    output logic                                     bist_active,
+    output logic                                     done,
+    output logic                                     pass,
+    output logic                                     fail,
+    output logic                                     irq
 );
 
   localparam int MAX_RL = max_lane(MEM_READ_LATENCY, NUM_MEMS);
@@ -71,12 +71,18 @@ module rlb_mbist_top
     if (Width < MIN_DATA_WIDTH || Width > MAX_DATA_WIDTH) begin : g_bad_width
       $error("MEM_DATA_WIDTH out of range");
     end
-    if (lane(MEM_SPARE_ROWS, m) > MAX_SPARES || lane(MEM_SPARE_IOS, m) > MAX_SPARES)
-    begin : g_bad_spares
+    if (lane(
+            MEM_SPARE_ROWS, m
+        ) > MAX_SPARES || lane(
+            MEM_SPARE_IOS, m
+        ) > MAX_SPARES) begin : g_bad_spares
       $error("MEM_SPARE_ROWS or MEM_SPARE_IOS out of range");
     end
-    if (lane(MEM_READ_LATENCY, m) < 1 || lane(MEM_READ_LATENCY, m) > MAX_READ_LATENCY)
-    begin : g_bad_latency
+    if (lane(
+            MEM_READ_LATENCY, m
+        ) < 1 || lane(
+            MEM_READ_LATENCY, m
+        ) > MAX_READ_LATENCY) begin : g_bad_latency
       $error("MEM_READ_LATENCY out of range");
     end
   end
@@ -201,9 +207,9 @@ module rlb_mbist_top
         .SPARE_ROWS(lane(MEM_SPARE_ROWS, m)),
         .SPARE_IOS(lane(MEM_SPARE_IOS, m))
     ) u_bira (
-        .clk(clk),
+        .clk  (clk),
         .rst_n(rst_n),
-        .bira(bira_bus.bira),
+        .bira (bira_bus.bira),
         .fails(fail_bus.sink)
     );
   end
@@ -212,10 +218,10 @@ module rlb_mbist_top
   rlb_mbist_fail_log #(
       .NUM_MEMS(NUM_MEMS)
   ) u_fail_log (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
       .fails(fail_bus.sink),
-      .log(log_bus.log)
+      .log  (log_bus.log)
   );
 
 endmodule

@@ -1,0 +1,379 @@
+// SRAM BIST APB port checker
+
+module rlb_mbist_apb_checker
+  import rlb_mbist_pkg::*;
+#(
+    parameter int NUM_MEMS = 1,
+    parameter mem_params_t MEM_ROWS = mem_params_t'(64),
+    parameter mem_params_t MEM_DATA_WIDTH = mem_params_t'(32),
+    parameter mem_params_t MEM_SPARE_ROWS = mem_params_t'(1),
+    parameter mem_params_t MEM_SPARE_IOS = mem_params_t'(1)
+) (
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      repair_rst_n,
+    input logic         [  APB_ADDR_WIDTH-1:0]                       paddr,
+    input logic                                                      psel,
+    input logic                                                      penable,
+    input logic                                                      pwrite,
+    input logic         [  APB_DATA_WIDTH-1:0]                       pwdata,
+    input logic         [APB_DATA_WIDTH/8-1:0]                       pstrb,
+    input logic         [                 2:0]                       pprot,
+    input logic         [  APB_DATA_WIDTH-1:0]                       prdata,
+    input logic                                                      pready,
+    input logic                                                      pslverr,
+    input logic                                                      irq,
+    input logic                                                      apb_start,
+    input logic                                                      apb_abort,
+    input logic                                                      log_pop,
+    input logic         [ LOG_COUNT_WIDTH-1:0]                       log_count,
+    input logic                                                      busy,
+    input logic                                                      lock,
+    input logic         [       IRQ_WIDTH-1:0]                       irq_events,
+    input logic         [       IRQ_WIDTH-1:0]                       irq_status,
+    input logic         [       IRQ_WIDTH-1:0]                       irq_enable,
+    input logic                                                      shadow_load,
+    input session_cfg_t                                              shadow,
+    input element_t     [    ALGO_ENTRIES-1:0]                       algorithm,
+    input logic                                                      session_clear,
+    input logic         [        NUM_MEMS-1:0]                       fail_valid,
+    input logic         [        NUM_MEMS-1:0][FAIL_COUNT_WIDTH-1:0] fail_count,
+    input logic                                                      commit,
+    input logic         [        NUM_MEMS-1:0]                       commit_mask,
+    input repair_t      [        NUM_MEMS-1:0]                       repair_regs
+);
+
+  localparam int REPAIR_WORDS = 3;
+
+  // Register map, independent of the unit's decode
+  function automatic bit in_window(input logic [APB_ADDR_WIDTH-1:0] address,
+                                   input logic [APB_ADDR_WIDTH-1:0] base, input int bytes);
+    return int'(address) >= int'(base) && int'(address) < int'(base) + bytes;
+  endfunction
+
+  function automatic bit is_algo(input logic [APB_ADDR_WIDTH-1:0] address);
+    return in_window(address, ADDR_ALGO, 4 * ALGO_ENTRIES);
+  endfunction
+
+  function automatic bit is_repair(input logic [APB_ADDR_WIDTH-1:0] address);
+    return in_window(address, ADDR_REPAIR_ROW, MEM_STRIDE * NUM_MEMS) &&
+        (int'(address) % MEM_STRIDE) / 4 < REPAIR_WORDS;
+  endfunction
+
+  function automatic bit is_repair_of(input logic [APB_ADDR_WIDTH-1:0] address, input int m);
+    return is_repair(address) && (int'(address) - int'(ADDR_REPAIR_ROW)) / MEM_STRIDE == m;
+  endfunction
+
+  function automatic bit is_guarded(input logic [APB_ADDR_WIDTH-1:0] address);
+    return address == ADDR_SESSION_CFG || address == ADDR_BACKGROUND ||
+        address == ADDR_PAUSE_CYCLES || is_algo(address) || is_repair(address);
+  endfunction
+
+  function automatic bit is_locked(input logic [APB_ADDR_WIDTH-1:0] address);
+    return address == ADDR_CTRL || is_guarded(address);
+  endfunction
+
+  function automatic bit is_mapped(input logic [APB_ADDR_WIDTH-1:0] address);
+    return address == ADDR_ID || address == ADDR_BUILD || address == ADDR_STATUS ||
+        address == ADDR_CFG_ERROR || address == ADDR_IRQ_STATUS || address == ADDR_IRQ_ENABLE ||
+        in_window(address, ADDR_LOG_HEAD0, int'(ADDR_LOG_POP) - int'(ADDR_LOG_HEAD0) + 4) ||
+        in_window(address, ADDR_MEM_STATUS, MEM_STRIDE * NUM_MEMS) ||
+        in_window(address, ADDR_REPAIR_ROW, MEM_STRIDE * NUM_MEMS) || is_locked(address);
+  endfunction
+
+  function automatic bit is_log_head(input logic [APB_ADDR_WIDTH-1:0] address);
+    return in_window(address, ADDR_LOG_HEAD0, int'(ADDR_LOG_COUNT) - int'(ADDR_LOG_HEAD0));
+  endfunction
+
+  // Implemented repair bits, from the geometry
+  function automatic repair_t repair_implemented(input int m);
+    repair_t mask;
+    int row_width;
+    int index_width;
+    mask = '0;
+    row_width = $clog2(lane(MEM_ROWS, m));
+    index_width = $clog2(lane(MEM_DATA_WIDTH, m));
+    for (int s = 0; s < MAX_SPARES; s++) begin
+      if (s < lane(MEM_SPARE_ROWS, m)) begin
+        mask.row_en[s] = 1'b1;
+        for (int b = 0; b < row_width; b++) mask.row_addr[s][b] = 1'b1;
+      end
+      if (s < lane(MEM_SPARE_IOS, m)) begin
+        mask.io_en[s] = 1'b1;
+        for (int b = 0; b < index_width; b++) mask.io_index[s][b] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  logic setup;
+  logic waiting;
+  logic writing;
+  logic [APB_ADDR_WIDTH+APB_DATA_WIDTH/8+3:0] request;
+  logic [APB_ADDR_WIDTH-1:0] word_address;
+  logic irq_pending;
+  logic ctrl_write;
+  logic pop_write;
+
+  assign setup = psel && !penable;
+  assign waiting = psel && penable && !pready;
+  assign writing = (setup || waiting) && pwrite;
+  assign request = {paddr, pwrite, pstrb, pprot};
+  assign word_address = {paddr[APB_ADDR_WIDTH-1:2], 2'b00};
+  assign irq_pending = |(irq_status & irq_enable);
+  assign ctrl_write = waiting && pwrite && word_address == ADDR_CTRL;
+  assign pop_write = waiting && pwrite && word_address == ADDR_LOG_POP;
+
+  // Master: setup is followed by an access phase
+  m_access_follows_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable);
+
+  // Master: penable only inside a selected transfer
+  m_enable_with_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  // Master: penable drops after the completion cycle
+  m_enable_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable);
+
+  // Master: request held from setup to completion
+  m_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) setup || waiting |=> $stable(request));
+
+  // Master: write data held from setup to completion
+  m_wdata_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) writing |=> $stable(pwdata));
+
+  // Slave: pready only in an access phase
+  s_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  // Slave: pslverr only with pready
+  s_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  // Slave: exactly one wait state
+  s_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> !pready ##1 pready);
+
+  // Slave: no response without a preceding wait state
+  s_ready_after_wait :
+  assert property (@(posedge clk) pready |-> $past(rst_n && waiting));
+
+  // Slave: response idle from the cycle after a reset cycle
+  s_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && prdata == '0 && !irq);
+
+  // Register file: read data only in an accepted read completion
+  r_rdata_zero_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pready && !pwrite && !pslverr) |-> prdata == '0);
+
+  // Register file: unmapped addresses refused
+  r_unmapped_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && !is_mapped(
+      word_address
+  ) |=> ##1 pslverr);
+
+  // Register file: mapped reads accepted, repair registers only outside their reset
+  r_mapped_read_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_mapped(
+      word_address
+  ) && !is_repair(
+      word_address
+  ) |=> ##1 !pslverr);
+
+  r_repair_read_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_repair(
+      word_address
+  ) ##1 repair_rst_n |=> !pslverr);
+
+  // Register file: repair registers refused while repair_rst_n is low
+  r_repair_reset_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && is_repair(
+      word_address
+  ) ##1 !repair_rst_n |=> pslverr);
+
+  // Register file: locked targets refused
+  r_locked_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_locked(
+      word_address
+  ) ##1 lock |=> pslverr);
+
+  // Register file: session, algorithm and repair writes refused while busy
+  r_busy_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_guarded(
+      word_address
+  ) ##1 busy |=> pslverr);
+
+  // Register file: other mapped writes accepted
+  r_mapped_write_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_mapped(
+      word_address
+  ) ##1
+      !(lock && is_locked(
+      word_address
+  )) && !(busy && is_guarded(
+      word_address
+  )) && !(!repair_rst_n && is_repair(
+      word_address
+  )) |=> !pslverr);
+
+  // Register file: log head words read zero while the log is empty
+  r_empty_log_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_log_head(
+      word_address
+  ) ##1 log_count == '0 |=> prdata == '0);
+
+  // Register file: commands only in the decision cycle of an accepted CTRL write
+  r_command_in_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_start || apb_abort |-> ctrl_write && !lock);
+
+  // Register file: every accepted START or ABORT is forwarded
+  r_start_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_write && !lock && pstrb[0] && pwdata[CTRL_START_BIT] |-> apb_start);
+
+  r_abort_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_write && !lock && pstrb[0] && pwdata[CTRL_ABORT_BIT] |-> apb_abort);
+
+  // Register file: LOG_POP forwarded in its decision cycle only
+  r_pop_in_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) log_pop |-> pop_write);
+
+  r_pop_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_write && pstrb[0] && pwdata[0] |-> log_pop);
+
+  // Register file: LOCK holds until rst_n and sets on an accepted write
+  r_lock_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lock |=> lock);
+
+  r_lock_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_write && pstrb[1] && pwdata[CTRL_LOCK_BIT] |=> lock);
+
+  // Register file: an event sets its bit even against a W1C at the same edge
+  r_event_wins :
+  assert property (@(posedge clk) $past(
+      rst_n
+  ) |-> (irq_status & $past(
+      irq_events
+  )) == $past(
+      irq_events
+  ));
+
+  // Register file: status bits rise only by an event
+  r_status_from_event :
+  assert property (@(posedge clk) (irq_status & ~$past(irq_status) & ~$past(irq_events)) == '0);
+
+  // Register file: irq follows the enabled status one cycle later
+  r_irq_follows_status :
+  assert property (@(posedge clk) irq == ($past(rst_n) && $past(irq_pending)));
+
+  // Register file: the shadow changes only at a shadow load
+  r_shadow_stable :
+  assert property (@(posedge clk) $changed(shadow) |-> $past(!rst_n || shadow_load));
+
+  // Register file: algorithm entries change only by an accepted write while idle
+  // Properties inside generate loops compare against their own flops, because $past and
+  // $changed there were seen to misfire in Verilator.
+  for (genvar e = 0; e < ALGO_ENTRIES; e++) begin : g_algo
+    element_t entry_q;
+    logic write_q;
+
+    always_ff @(posedge clk) begin
+      entry_q <= algorithm[e];
+      write_q <= !rst_n || (waiting && pwrite && word_address == ADDR_ALGO + 16'(4 * e) &&
+          !busy && !lock);
+    end
+
+    r_algo_idle_write :
+    assert property (@(posedge clk) algorithm[e] != entry_q |-> write_q);
+  end
+
+  // Per-memory counters and repair registers
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
+    localparam repair_t Implemented = repair_implemented(m);
+
+    logic [FAIL_COUNT_WIDTH-1:0] count_expected;
+    repair_t repair_q;
+    logic repair_reset_q;
+    logic repair_write_q;
+
+    // Predict the fail count from the previous cycle
+    always_ff @(posedge clk) begin
+      if (!rst_n || session_clear) count_expected <= '0;
+      else count_expected <= fail_count[m] + FAIL_COUNT_WIDTH'(fail_valid[m]);
+    end
+
+    always_ff @(posedge clk) begin
+      repair_q <= repair_regs[m];
+      repair_reset_q <= !repair_rst_n;
+      repair_write_q <= !repair_rst_n || (rst_n && commit && commit_mask[m]) ||
+          (rst_n && waiting && pwrite && is_repair_of(
+          word_address, m
+      ) && !busy && !lock);
+    end
+
+    // Fail counts clear at a winning start or reset and count every fail event
+    r_fail_count :
+    assert property (@(posedge clk) disable iff (!rst_n) fail_count[m] == count_expected);
+
+    // Repair registers reset on repair_rst_n and take only implemented bits
+    r_repair_reset :
+    assert property (@(posedge clk) repair_reset_q |-> repair_regs[m] == '0);
+
+    r_repair_implemented :
+    assert property (@(posedge clk) repair_reset_q || repair_regs[m] != repair_q
+        |-> (repair_regs[m] & ~Implemented) == '0);
+
+    // Repair registers change only by reset, commit or an accepted write while idle
+    r_repair_source :
+    assert property (@(posedge clk) repair_regs[m] != repair_q |-> repair_write_q);
+  end
+
+endmodule
+
+bind rlb_mbist_regfile rlb_mbist_apb_checker #(
+    .NUM_MEMS(NUM_MEMS),
+    .MEM_ROWS(MEM_ROWS),
+    .MEM_DATA_WIDTH(MEM_DATA_WIDTH),
+    .MEM_SPARE_ROWS(MEM_SPARE_ROWS),
+    .MEM_SPARE_IOS(MEM_SPARE_IOS)
+) u_apb_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .repair_rst_n(repair_rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pprot(pprot),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .apb_start(stat.apb_start),
+    .apb_abort(stat.apb_abort),
+    .log_pop(log.pop),
+    .log_count(log.count),
+    .busy(stat.status.busy),
+    .lock(lock),
+    .irq_events(irq_events),
+    .irq_status(irq_status),
+    .irq_enable(irq_enable),
+    .shadow_load(cfg.shadow_load),
+    .shadow(cfg.cfg),
+    .algorithm(algorithm),
+    .session_clear(stat.session_clear),
+    .fail_valid(fail_valid),
+    .fail_count(fail_counts),
+    .commit(stat.commit),
+    .commit_mask(stat.commit_mask),
+    .repair_regs(repair_regs)
+);
