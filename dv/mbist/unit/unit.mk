@@ -3,6 +3,7 @@
 MBIST_UNIT_DIR := dv/mbist/unit
 MBIST_BUILD ?= build/mbist
 MBIST_UNIT_JOBS ?= 2
+MBIST_UNIT_PARALLEL ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MBIST_UNIT_SEED ?= 1
 MBIST_UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(MBIST_UNIT_JOBS) -O2 \
   --x-initial unique -CFLAGS -O1
@@ -28,10 +29,16 @@ MBIST_BIRA_TESTS := bira_random bira_exact bira_idle_events bira_reset
 # Failing cases kept in the suite as listed known issues, as build/test
 MBIST_UNIT_KNOWN :=
 
-.PHONY: mbist-unit-test mbist-unit-build mbist-unit-maps $(addprefix mbist-unit-,$(MBIST_BIRA_BUILDS))
+.PHONY: mbist-unit-test mbist-unit-all mbist-unit-build mbist-unit-maps \
+  $(addprefix mbist-unit-,$(MBIST_BIRA_BUILDS))
 
-mbist-unit-test: $(addprefix mbist-unit-,$(MBIST_BIRA_BUILDS))
+# Build and run the configurations side by side, then show the map counts
+mbist-unit-test:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(MBIST_UNIT_PARALLEL) \
+	  mbist-unit-all
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) mbist-unit-maps
+
+mbist-unit-all: $(addprefix mbist-unit-,$(MBIST_BIRA_BUILDS))
 
 mbist-unit-build: $(foreach b,$(MBIST_BIRA_BUILDS),$(MBIST_BUILD)/unit_$(b)/Vtb)
 
