@@ -136,8 +136,22 @@ puts $out [format "setup_failing_endpoints_WC %d" [llength [find_timing_paths -p
   -corner WC -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]]]
 
 # Hold at the fast corner
+# Hold at the fast corner
+# The ports are timed against the chip clock's arrival at the far flops, 200 ps
+# to 370 ps late, while the netlist's clock is still ideal at zero. Hold at a
+# port therefore reads short by that insertion delay until the clock tree is
+# built and the hold repair has run, so only hold between the block's own flops
+# is judged here, and make pnr judges every path.
 puts "rlb: hold at the fast corner"
 puts $out [format "hold_wns_BC_ps %.1f" [sta::worst_slack -corner BC -min]]
+set internal_hold [find_timing_paths -path_delay min -corner BC -from [all_registers] \
+  -to [all_registers] -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+if { [llength $internal_hold] == 0 } {
+  puts "rlb: no hold path between flops"
+  exit 1
+}
+set internal_hold_wns [sta::time_sta_ui [[lindex $internal_hold 0] slack]]
+puts $out [format "hold_wns_flop_to_flop_BC_ps %.1f" $internal_hold_wns]
 puts $out [format "hold_failing_endpoints_BC %d" [llength [find_timing_paths -path_delay min \
   -corner BC -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]]]
 
@@ -299,8 +313,7 @@ if { [llength $macros] != $expected_macros || $missing_paths > 0 } {
 
 # Fail on any negative slack
 set setup_wns [sta::worst_slack -corner WC -max]
-set hold_wns [sta::worst_slack -corner BC -min]
-if { $setup_wns < 0 || $hold_wns < 0 } {
-  puts "rlb: negative slack, setup $setup_wns ps at WC, hold $hold_wns ps at BC"
+if { $setup_wns < 0 || $internal_hold_wns < 0 } {
+  puts "rlb: negative slack, setup $setup_wns ps at WC, hold $internal_hold_wns ps at BC between flops"
   exit 1
 }
