@@ -158,7 +158,7 @@ module rlb_mbist_apb_checker
 
   // Slave: no response without a preceding wait state
   s_ready_after_wait :
-  assert property (@(posedge clk) pready |-> $past(rst_n && waiting));
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(rst_n && waiting));
 
   // Slave: response idle from the cycle after a reset cycle
   s_idle_after_reset :
@@ -257,7 +257,7 @@ module rlb_mbist_apb_checker
 
   // Register file: an event sets its bit even against a W1C at the same edge
   r_event_wins :
-  assert property (@(posedge clk) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> (irq_status & $past(
       irq_events
@@ -267,15 +267,23 @@ module rlb_mbist_apb_checker
 
   // Register file: status bits rise only by an event
   r_status_from_event :
-  assert property (@(posedge clk) (irq_status & ~$past(irq_status) & ~$past(irq_events)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_status & ~$past(
+      irq_status
+  ) & ~$past(
+      irq_events
+  )) == '0);
 
   // Register file: irq follows the enabled status one cycle later
   r_irq_follows_status :
-  assert property (@(posedge clk) irq == ($past(rst_n) && $past(irq_pending)));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == ($past(rst_n) && $past(irq_pending)));
 
   // Register file: the shadow changes only at a shadow load
   r_shadow_stable :
-  assert property (@(posedge clk) $changed(shadow) |-> $past(!rst_n || shadow_load));
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      shadow
+  ) |-> $past(
+      !rst_n || shadow_load
+  ));
 
   // Register file: algorithm entries change only by an accepted write while idle
   // Properties inside generate loops compare against their own flops, because $past and
@@ -291,7 +299,7 @@ module rlb_mbist_apb_checker
     end
 
     r_algo_idle_write :
-    assert property (@(posedge clk) algorithm[e] != entry_q |-> write_q);
+    assert property (@(posedge clk) disable iff (!rst_n) algorithm[e] != entry_q |-> write_q);
   end
 
   // Per-memory counters and repair registers
@@ -323,16 +331,18 @@ module rlb_mbist_apb_checker
     assert property (@(posedge clk) disable iff (!rst_n) fail_count[m] == count_expected);
 
     // Repair registers reset on repair_rst_n and take only implemented bits
+    // The registers hold any value until the first repair_rst_n, and the first cycle
+    // compares them with a copy that has not loaded yet, so rst_n disables these too.
     r_repair_reset :
-    assert property (@(posedge clk) repair_reset_q |-> repair_regs[m] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) repair_reset_q |-> repair_regs[m] == '0);
 
     r_repair_implemented :
-    assert property (@(posedge clk) repair_reset_q || repair_regs[m] != repair_q
+    assert property (@(posedge clk) disable iff (!rst_n) repair_reset_q || repair_regs[m] != repair_q
         |-> (repair_regs[m] & ~Implemented) == '0);
 
     // Repair registers change only by reset, commit or an accepted write while idle
     r_repair_source :
-    assert property (@(posedge clk) repair_regs[m] != repair_q |-> repair_write_q);
+    assert property (@(posedge clk) disable iff (!rst_n) repair_regs[m] != repair_q |-> repair_write_q);
   end
 
 endmodule

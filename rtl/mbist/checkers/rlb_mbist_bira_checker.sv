@@ -62,13 +62,26 @@ module rlb_mbist_bira_checker
     return row_repaired || left == '0;
   endfunction
 
+  // Delay each event by the analyzer's two stages
+  row_t row_delayed[2];
+  mask_t mask_delayed[2];
+  logic event_covered;
+
+  always_ff @(posedge clk) begin
+    row_delayed[0]  <= fail.row;
+    mask_delayed[0] <= fail.mask;
+    row_delayed[1]  <= row_delayed[0];
+    mask_delayed[1] <= mask_delayed[0];
+  end
+
+  // Evaluate the function outside the property, where Verilator handles its side effects
+  always_comb event_covered = covers(solution, row_delayed[1], mask_delayed[1]);
+
   // Check that every solution repairs each fail event seen two cycles before
   // Write the consequent without a top-level || because Verilator 5.052 let a failing
   // (!found || covers(...)) pass in this property.
   property p_event_covered;
-    @(posedge clk) disable iff (!rst_n) (event_in && !clear) ##1 !clear |=> !(found && !covers(
-        solution, $past(fail.row, 2), $past(fail.mask, 2)
-    ));
+    @(posedge clk) disable iff (!rst_n) (event_in && !clear) ##1 !clear |=> !(found && !event_covered);
   endproperty
   a_event_covered :
   assert property (p_event_covered)

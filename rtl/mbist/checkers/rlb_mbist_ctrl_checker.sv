@@ -145,21 +145,28 @@ module rlb_mbist_ctrl_checker
       flush |-> (!seq_start && load_repair == '0 && bira_clear == '0) [* MAX_RL + 1]);
 
   a_busy_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done || aborted);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      busy
+  ) && $past(
+      rst_n
+  ) |-> done || aborted);
 
   // Pass strobes
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !busy |-> test_en == '0 && active == '0 && analyze == '0 && !seq_start);
 
+  // A pass loads the repair outputs in test mode, and the end of a repair session loads
+  // the committed value as test mode ends
   a_load_within_test_en :
-  assert property (@(posedge clk) disable iff (!rst_n) (load_repair & ~test_en) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (load_repair & ~test_en) == '0 || commit);
 
   a_clear_within_load :
   assert property (@(posedge clk) disable iff (!rst_n) (bira_clear & ~load_repair) == '0);
 
   a_load_then_start :
-  assert property (@(posedge clk) disable iff (!rst_n) load_repair != '0 |=> seq_start || flush);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_repair != '0 && !commit |=> seq_start || flush);
 
   a_start_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) seq_start |-> $past(
