@@ -125,7 +125,7 @@ port_if
      - high in cycle *Q* + 2: no access from *Q* + 3 and every read in flight
        is discarded, so no fail event appears from *Q* + 3
    * - ``mark_row[m]``, ``mark_io[m]``
-     - port
+     - port, through the top
      - spares that a retest fail event marks, in the cycle of the event
 
 The port registers its memory outputs from ``op_if`` (slot in *t*, pins in
@@ -133,8 +133,15 @@ The port registers its memory outputs from ``op_if`` (slot in *t*, pins in
 input in *s* + ``RL`` + 1 and compared there, and its fail event is on
 ``fail_if`` in *s* + ``RL`` + 2.
 
-fail_if, bira_if and log_if
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+mem_if, fail_if, bira_if and log_if
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each memory's port and analyzer share one ``mem_if``: the port drives the fail
+event and the retest marks, and the analyzer drives its results. The top level
+copies these into element *m* of ``fail_if``, ``port_if`` and ``bira_if``, so
+that every element of a shared bus has one driver. A unit that drove its own
+element of a shared array would, in a flow that keeps the hierarchy, drive the
+whole array and conflict with the other units.
 
 ``fail_if.fail[m]`` carries at most one registered fail event per memory and
 cycle. Every unit that takes it (the analyzer, the controller, the fail

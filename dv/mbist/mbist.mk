@@ -53,13 +53,16 @@ $(addprefix mbist-lint-,$(MBIST_BUILDS)): mbist-lint-%: $(MBIST_BUILD)/rlb_mbist
 	@$(CHECK) mbist-slang-lint-$* $(SLANG) --top rlb_mbist_top $(MBIST_PARAMS_$*) $(MBIST_CHECKERS)
 
 # Elaborate every build in Yosys and reject latches, loops, undriven and multiply driven nets
+# The hierarchy is kept while reading, as the synthesis flow reads it, so that two
+# units driving parts of one interface signal show as conflicting drivers.
 mbist-elab: $(addprefix mbist-elab-,$(MBIST_BUILDS))
 
 $(addprefix mbist-elab-,$(MBIST_BUILDS)): mbist-elab-%: $(MBIST_BUILD)/rlb_mbist_c8.f \
   $(MBIST_BUILD)/rlb_mbist_c1.f
-	@$(CHECK) mbist-yosys-elab-$* env TMPDIR=/tmp $(YOSYS) -q -p \
-	  "read_slang --top rlb_mbist_top $(MBIST_PARAMS_$*); hierarchy -top rlb_mbist_top; proc; \
-	  flatten; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@$(CHECK) mbist-yosys-elab-$* env TMPDIR=/tmp $(YOSYS) -q -e 'conflicting drivers' -p \
+	  "read_slang --keep-hierarchy --top rlb_mbist_top $(MBIST_PARAMS_$*); \
+	  hierarchy -top rlb_mbist_top; proc; flatten; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # Reference model, unit and top-level tests
 mbist-test: mbist-model-test mbist-unit-test mbist-top-test

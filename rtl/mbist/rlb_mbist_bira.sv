@@ -13,7 +13,7 @@ module rlb_mbist_bira
     input logic clk,
     input logic rst_n,
     rlb_mbist_bira_if.bira bira,
-    rlb_mbist_fail_if.sink fails
+    rlb_mbist_mem_if.bira mem
 );
 
   localparam int NUM_ANALYZERS = num_analyzers(SPARE_ROWS, SPARE_IOS);
@@ -173,7 +173,7 @@ module rlb_mbist_bira
   repair_t solution_q;
 
   // Take this memory's fail event
-  assign event_in = fails.fail[MEM_INDEX];
+  assign event_in = mem.fail;
   assign event_valid = event_in.valid && bira.analyze[MEM_INDEX];
   assign event_row = event_in.row[ROW_BITS-1:0];
   assign event_mask = word_t'(event_in.mask[DATA_WIDTH-1:0]);
@@ -349,8 +349,8 @@ module rlb_mbist_bira
     end
   end
 
-  assign bira.fail_seen[MEM_INDEX] = fail_seen_q;
-  assign bira.found[MEM_INDEX] = found_q;
-  assign bira.solution[MEM_INDEX] = solution_q;
+  assign mem.fail_seen = fail_seen_q;
+  assign mem.found = found_q;
+  assign mem.solution = solution_q;
 
 endmodule

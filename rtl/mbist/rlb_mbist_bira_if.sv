@@ -26,16 +26,6 @@ interface rlb_mbist_bira_if #(
       input solution
   );
 
-  modport bira(
-      input clear,
-      input analyze,
-      input good_rows,
-      input good_ios,
-      output fail_seen,
-      output found,
-      output solution
-  );
-
-  modport port(input solution);
+  modport bira(input clear, input analyze, input good_rows, input good_ios);
 
 endinterface

@@ -7,8 +7,6 @@ interface rlb_mbist_fail_if #(
 
   fail_event_t fail[NUM_MEMS];
 
-  modport port(output fail);
-
   modport sink(input fail);
 
 endinterface

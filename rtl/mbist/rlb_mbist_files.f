@@ -7,6 +7,7 @@ rtl/mbist/rlb_mbist_port_if.sv
 rtl/mbist/rlb_mbist_fail_if.sv
 rtl/mbist/rlb_mbist_bira_if.sv
 rtl/mbist/rlb_mbist_log_if.sv
+rtl/mbist/rlb_mbist_mem_if.sv
 rtl/mbist/rlb_mbist_regfile.sv
 rtl/mbist/rlb_mbist_ctrl.sv
 rtl/mbist/rlb_mbist_seq.sv

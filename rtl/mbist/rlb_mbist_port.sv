@@ -21,8 +21,7 @@ module rlb_mbist_port
            rlb_mbist_cfg_if.port                            cfg,
            rlb_mbist_op_if.port                             op,
            rlb_mbist_port_if.port                           ctl,
-           rlb_mbist_bira_if.port                           bira,
-           rlb_mbist_fail_if.port                           fails,
+           rlb_mbist_mem_if.port                            mem,
     output logic                                            mem_test_en,
     output logic                                            mem_ce,
     output logic                                            mem_we,
@@ -407,21 +406,21 @@ module rlb_mbist_port
     end
   end
 
-  assign fails.fail[MEM_INDEX] = '{
+  assign mem.fail = '{
           valid: fail_q,
           tag: fail_tag_q,
           row: MAX_ROW_WIDTH'(fail_row_q),
           column: MAX_COL_WIDTH'(fail_column_q),
           mask: MAX_DATA_WIDTH'(fail_mask_q)
       };
-  assign ctl.mark_row[MEM_INDEX] = mark_row_q;
-  assign ctl.mark_io[MEM_INDEX] = mark_io_q;
+  assign mem.mark_row = mark_row_q;
+  assign mem.mark_io = mark_io_q;
 
   // Select the repair setting of the pass
   always_comb begin
     case (ctl.repair_mode[MEM_INDEX])
       REPAIR_OFF: pass_repair = '0;
-      REPAIR_SOLUTION: pass_repair = bira.solution[MEM_INDEX];
+      REPAIR_SOLUTION: pass_repair = mem.solution;
       default: pass_repair = cfg.repair_regs[MEM_INDEX];
     endcase
   end

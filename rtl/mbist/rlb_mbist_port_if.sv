@@ -26,14 +26,6 @@ interface rlb_mbist_port_if #(
       input mark_io
   );
 
-  modport port(
-      input test_en,
-      input active,
-      input load_repair,
-      input repair_mode,
-      input flush,
-      output mark_row,
-      output mark_io
-  );
+  modport port(input test_en, input active, input load_repair, input repair_mode, input flush);
 
 endinterface

@@ -163,8 +163,19 @@ module rlb_mbist_top
   );
 
   // Memory ports and their analyzers
+  // Each port and analyzer share one memory interface, which the top copies into
+  // the shared buses so that every element of them has one driver.
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int Width = lane(MEM_DATA_WIDTH, m);
+
+    rlb_mbist_mem_if mem_bus ();
+
+    assign fail_bus.fail[m] = mem_bus.fail;
+    assign port_bus.mark_row[m] = mem_bus.mark_row;
+    assign port_bus.mark_io[m] = mem_bus.mark_io;
+    assign bira_bus.fail_seen[m] = mem_bus.fail_seen;
+    assign bira_bus.found[m] = mem_bus.found;
+    assign bira_bus.solution[m] = mem_bus.solution;
 
     rlb_mbist_port #(
         .MEM_INDEX(m),
@@ -185,8 +196,7 @@ module rlb_mbist_top
         .cfg(cfg_bus.port),
         .op(op_bus.port),
         .ctl(port_bus.port),
-        .bira(bira_bus.port),
-        .fails(fail_bus.port),
+        .mem(mem_bus.port),
         .mem_test_en(mem_test_en[m]),
         .mem_ce(mem_ce[m]),
         .mem_we(mem_we[m]),
@@ -210,7 +220,7 @@ module rlb_mbist_top
         .clk  (clk),
         .rst_n(rst_n),
         .bira (bira_bus.bira),
-        .fails(fail_bus.sink)
+        .mem  (mem_bus.bira)
     );
   end
 

@@ -46,10 +46,15 @@ module tb_mbist_bira #(
 
   logic clk;
   logic rst_n;
-  bit reset_low;
+  bit   reset_low;
 
   rlb_mbist_bira_if #(.NUM_MEMS(1)) bira_bus ();
-  rlb_mbist_fail_if #(.NUM_MEMS(1)) fail_bus ();
+  rlb_mbist_mem_if mem_bus ();
+
+  // Copy the analyzer's results into the shared bus as the top level does
+  assign bira_bus.fail_seen[0] = mem_bus.fail_seen;
+  assign bira_bus.found[0] = mem_bus.found;
+  assign bira_bus.solution[0] = mem_bus.solution;
 
   rlb_mbist_bira #(
       .MEM_INDEX(0),
@@ -59,10 +64,10 @@ module tb_mbist_bira #(
       .SPARE_ROWS(SPARE_ROWS),
       .SPARE_IOS(SPARE_IOS)
   ) dut (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .bira(bira_bus.bira),
-      .fails(fail_bus.sink)
+      .bira (bira_bus.bira),
+      .mem  (mem_bus.bira)
   );
 
   // Clock and cycle count
@@ -96,10 +101,11 @@ module tb_mbist_bira #(
   endfunction
 
   function automatic string map_text();
-    string text = $sformatf("good rows %b good IOs %b, %0d events:", good_rows, good_ios,
-                            num_events);
+    string text = $sformatf(
+        "good rows %b good IOs %b, %0d events:", good_rows, good_ios, num_events
+    );
     for (int e = 0; e < num_events; e++)
-      text = {text, $sformatf(" (row %0d, mask %h)", event_row[e], event_mask[e])};
+    text = {text, $sformatf(" (row %0d, mask %h)", event_row[e], event_mask[e])};
     return text;
   endfunction
 
@@ -123,7 +129,7 @@ module tb_mbist_bira #(
 
   function automatic void add_event(int row, mask_t mask);
     if (num_events == MAX_EVENTS) return;
-    event_row[num_events] = row;
+    event_row[num_events]  = row;
     event_mask[num_events] = mask;
     num_events++;
   endfunction
@@ -172,7 +178,7 @@ module tb_mbist_bira #(
         if (event_row[later] == event_row[e] && $urandom % 3 == 0) begin
           event_mask[e] |= event_mask[later];
           for (int move = later; move < num_events - 1; move++) begin
-            event_row[move] = event_row[move+1];
+            event_row[move]  = event_row[move+1];
             event_mask[move] = event_mask[move+1];
           end
           num_events--;
@@ -185,11 +191,11 @@ module tb_mbist_bira #(
   // Draw spare limits, every spare good or a random set with at least one bad
   function automatic void draw_spares(bit faulty);
     good_rows = ALL_GOOD_ROWS;
-    good_ios = ALL_GOOD_IOS;
+    good_ios  = ALL_GOOD_IOS;
     if (!faulty || SPARES == 0) return;
     do begin
       good_rows = MAX_SPARES'($urandom) & ALL_GOOD_ROWS;
-      good_ios = MAX_SPARES'($urandom) & ALL_GOOD_IOS;
+      good_ios  = MAX_SPARES'($urandom) & ALL_GOOD_IOS;
     end while (good_rows == ALL_GOOD_ROWS && good_ios == ALL_GOOD_IOS);
   endfunction
 
@@ -329,7 +335,7 @@ module tb_mbist_bira #(
     result.found = 1;
     for (int s = 0; s < MAX_SPARES; s++) begin
       if (good_rows[s] && rows_placed < best_rows.size()) begin
-        result.solution.row_en[s] = 1'b1;
+        result.solution.row_en[s]   = 1'b1;
         result.solution.row_addr[s] = MAX_ROW_WIDTH'(best_rows[rows_placed]);
         rows_placed++;
       end
@@ -358,7 +364,7 @@ module tb_mbist_bira #(
     bira_bus.analyze[0] = analyze;
     bira_bus.good_rows[0] = good_rows;
     bira_bus.good_ios[0] = good_ios;
-    fail_bus.fail[0] = fail;
+    mem_bus.fail = fail;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST FAILED %s: cycle watchdog at %0d", test_name, cycle);
       $fatal(1);
@@ -393,9 +399,9 @@ module tb_mbist_bira #(
     end
 
     // The rule itself must agree with the search
-    if (rule.found != verdict.repairable ||
-        (rule.found && count_ones(64'({rule.solution.row_en, rule.solution.io_en})) !=
-         verdict.minimum)) begin
+    if (rule.found != verdict.repairable || (rule.found && count_ones(
+            64'({rule.solution.row_en, rule.solution.io_en})
+        ) != verdict.minimum)) begin
       tally.rule_mismatches++;
       report($sformatf("analyzer rule and search disagree on %s", map_text()));
     end
@@ -413,8 +419,8 @@ module tb_mbist_bira #(
         report($sformatf("solution %h: %s, %s", bira_bus.solution[0], why, map_text()));
       end else if (spares != verdict.minimum) begin
         tally.non_minimal++;
-        report($sformatf("solution uses %0d spares, minimum %0d: %s", spares, verdict.minimum,
-                         map_text()));
+        report($sformatf(
+               "solution uses %0d spares, minimum %0d: %s", spares, verdict.minimum, map_text()));
       end
     end
   endfunction
@@ -431,27 +437,41 @@ module tb_mbist_bira #(
     if (bira_bus.found[0] !== rule.found ||
         (rule.found && bira_bus.solution[0] !== rule.solution)) begin
       tally.rule_mismatches++;
-      report($sformatf("found %b solution %h, rule gives found %b solution %h: %s",
-                       bira_bus.found[0], bira_bus.solution[0], rule.found, rule.solution,
-                       map_text()));
+      report($sformatf(
+             "found %b solution %h, rule gives found %b solution %h: %s",
+             bira_bus.found[0],
+             bira_bus.solution[0],
+             rule.found,
+             rule.solution,
+             map_text()
+             ));
     end
   endfunction
 
   function automatic void print_tally(string kind, tally_t tally);
-    string counts = $sformatf("maps=%0d repairable=%0d misses=%0d false_claims=%0d",
-                              tally.maps, tally.repairable, tally.misses, tally.false_claims);
+    string counts = $sformatf(
+        "maps=%0d repairable=%0d misses=%0d false_claims=%0d",
+        tally.maps,
+        tally.repairable,
+        tally.misses,
+        tally.false_claims
+    );
     string others = $sformatf(
         "non_minimal=%0d bad_solutions=%0d fail_seen_errors=%0d rule_mismatches=%0d",
-        tally.non_minimal, tally.bad_solutions, tally.fail_seen_errors, tally.rule_mismatches);
+        tally.non_minimal,
+        tally.bad_solutions,
+        tally.fail_seen_errors,
+        tally.rule_mismatches
+    );
     $display("BIRA_MAPS config=%s test=%s spares=%s %s %s", config_name, test_name, kind, counts,
              others);
   endfunction
 
   // Random maps against the search, every spare good, then with bad spares
   task automatic run_random(int maps_per_kind, bit exact);
-    for (bit faulty = 0; ; faulty = 1) begin
+    for (bit faulty = 0;; faulty = 1) begin
       tally_t tally = '{default: 0};
-      string kind = faulty ? "faulty" : "good";
+      string  kind = faulty ? "faulty" : "good";
       for (int i = 0; i < maps_per_kind; i++) begin
         draw_map();
         draw_spares(faulty);
@@ -515,11 +535,10 @@ module tb_mbist_bira #(
       draw_spares(1'($urandom));
       cut = $urandom % (num_events + 2);
       step(1, 0);
-      for (int e = 0; e < cut && e < num_events; e++)
-        step(0, 1, 1, event_row[e], event_mask[e]);
+      for (int e = 0; e < cut && e < num_events; e++) step(0, 1, 1, event_row[e], event_mask[e]);
       reset_low = 1;
-      repeat (1 + $urandom % 3) step(1'($urandom), 1'($urandom), 1'($urandom), $urandom % ROWS,
-                                     random_mask());
+      repeat (1 + $urandom % 3)
+      step(1'($urandom), 1'($urandom), 1'($urandom), $urandom % ROWS, random_mask());
       reset_low = 0;
       draw_map();
       draw_spares(1'($urandom));
@@ -561,7 +580,7 @@ module tb_mbist_bira #(
 
     // Reset
     good_rows = ALL_GOOD_ROWS;
-    good_ios = ALL_GOOD_IOS;
+    good_ios  = ALL_GOOD_IOS;
     reset_low = 1;
     repeat (4) step(0, 0);
     reset_low = 0;

@@ -7,7 +7,7 @@ MBIST_UNIT_PARALLEL ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MBIST_UNIT_SEED ?= 1
 MBIST_UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(MBIST_UNIT_JOBS) -O2 \
   --x-initial unique -CFLAGS -O1
-MBIST_UNIT_SHARED := rtl/mbist/rlb_mbist_pkg.sv rtl/mbist/rlb_mbist_fail_if.sv \
+MBIST_UNIT_SHARED := rtl/mbist/rlb_mbist_pkg.sv rtl/mbist/rlb_mbist_mem_if.sv \
   rtl/mbist/rlb_mbist_bira_if.sv
 
 # The analyzer's checker and the bind file, where they exist
@@ -58,7 +58,7 @@ $(MBIST_UNIT_VLT): $(MAKEFILE_LIST)
 
 $(MBIST_BUILD)/unit_bira_%/Vtb: $(MBIST_BIRA_SOURCES) $(MBIST_UNIT_VLT)
 	@mkdir -p $(@D) && rm -f $@
-	timeout 1200 $(VERILATOR) $(MBIST_UNIT_VFLAGS) $(COVERAGE_VFLAGS) --top-module tb_mbist_bira \
+	timeout 1200 $(VERILATOR) $(MBIST_UNIT_VFLAGS) --top-module tb_mbist_bira \
 	  $(call mbist_bira_gparams,bira_$*) --Mdir $(@D) -o Vtb $(MBIST_UNIT_VLT) $(MBIST_BIRA_SOURCES) \
 	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 
@@ -69,11 +69,9 @@ define mbist_unit_run
 mbist-unit-$(1):
 	@$(CHECK) mbist-unit-$(1)-build $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(MBIST_BUILD)/unit_$(1)/Vtb
-	@$$(if $$(COVERAGE_DATA),mkdir -p $$(COVERAGE_DATA) && rm -f $$(COVERAGE_DATA)/mbist-unit-$(1)-*.dat)
 	@$(foreach t,$(2),$(CHECK) $(call mbist_unit_known_flag,$(1)/$(t)) mbist-unit-$(1)-$(t) \
 	  timeout 900 $(MBIST_BUILD)/unit_$(1)/Vtb +TEST=$(t) +SEED=$(MBIST_UNIT_SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(MBIST_UNIT_SEED) \
-	  $$(call coverage_file,mbist-unit-$(1)-$(t));)
+	  +verilator+rand+reset+2 +verilator+seed+$(MBIST_UNIT_SEED);)
 endef
 
 $(foreach b,$(MBIST_BIRA_BUILDS),$(eval $(call mbist_unit_run,$(b),$(MBIST_BIRA_TESTS))))

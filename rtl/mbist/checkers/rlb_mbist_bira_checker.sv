@@ -189,8 +189,8 @@ bind rlb_mbist_bira rlb_mbist_bira_checker #(
     .analyze(bira.analyze[MEM_INDEX]),
     .good_rows(bira.good_rows[MEM_INDEX]),
     .good_ios(bira.good_ios[MEM_INDEX]),
-    .fail(fails.fail[MEM_INDEX]),
-    .fail_seen(bira.fail_seen[MEM_INDEX]),
-    .found(bira.found[MEM_INDEX]),
-    .solution(bira.solution[MEM_INDEX])
+    .fail(mem.fail),
+    .fail_seen(mem.fail_seen),
+    .found(mem.found),
+    .solution(mem.solution)
 );

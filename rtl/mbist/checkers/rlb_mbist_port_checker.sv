@@ -227,7 +227,7 @@ bind rlb_mbist_port rlb_mbist_port_checker #(
     .repair_row_addr(repair_row_addr),
     .repair_io_en(repair_io_en),
     .repair_io_index(repair_io_index),
-    .fail(fails.fail[MEM_INDEX]),
-    .mark_row(ctl.mark_row[MEM_INDEX]),
-    .mark_io(ctl.mark_io[MEM_INDEX])
+    .fail(mem.fail),
+    .mark_row(mem.mark_row),
+    .mark_io(mem.mark_io)
 );
