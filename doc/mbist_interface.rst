@@ -830,7 +830,9 @@ After the last pass, with its last slot in cycle *Z*, the session ends in cycle
 no ``sm_start`` was missed, and ``fail`` is high otherwise. ``done``, ``pass``
 and ``fail`` hold until the next start wins arbitration.
 
-The commit of a repair session writes the repair registers of every selected
+The commit of a repair session takes effect at the end of cycle *E* - 1, so an
+APB read whose decision cycle is *E* - 1 still returns the old value. It writes
+the repair registers of every selected
 memory that ended ``CLEAN`` (every slot zero) or ``REPAIRED`` (its final
 solution). The registers of an ``UNREPAIRABLE`` or ``RETEST_FAILED`` memory,
 and of every memory in a go/no-go session, are not changed.

@@ -146,11 +146,13 @@ module rlb_mbist_bira_checker
   assert property (p_unused_zero)
   else $error("solution not zero without a repair");
 
+  // Write the slot property as one expression, because two implications joined by
+  // 'and' fired in the first cycle of a reset in Verilator 5.052.
   for (genvar s = 0; s < MAX_SPARES; s++) begin : g_slot
     property p_slot_zero;
       @(posedge clk) disable iff (!rst_n)
-      (!solution.row_en[s] |-> solution.row_addr[s] == '0) and
-      (!solution.io_en[s] |-> solution.io_index[s] == '0);
+      (solution.row_en[s] || solution.row_addr[s] == '0) &&
+      (solution.io_en[s] || solution.io_index[s] == '0);
     endproperty
     a_slot_zero :
     assert property (p_slot_zero)

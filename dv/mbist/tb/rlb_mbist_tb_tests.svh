@@ -1,0 +1,1012 @@
+// SRAM BIST top-level tests
+
+class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
+  int seed;
+  string build_name = "build";
+  int faults_added;
+
+  function new(virtual rlb_mbist_tb_if bus, build_t params);
+    super.new(bus, params);
+  endfunction
+
+  // Describe the build to the model and fill both sides alike
+  function void setup_model();
+    if (mbm_build(build.num_mems) != 0) fail("model refused the build");
+    for (int m = 0; m < build.num_mems; m++) begin
+      if (mbm_mem(m, build.rows[m], build.col_mux[m], build.dw[m], build.sr[m], build.si[m],
+                  build.rl[m]) != 0) begin
+        fail($sformatf("model refused memory %0d", m));
+      end
+    end
+    if (mbm_max_rl() != build.max_rl || mbm_num_bit_bg() != build.num_bit_bg) begin
+      fail($sformatf("model MAX_RL %0d NUM_BIT_BG %0d, build %0d %0d", mbm_max_rl(),
+                     mbm_num_bit_bg(), build.max_rl, build.num_bit_bg));
+    end
+    reset_registers();
+    if (32'(mbm_background_reset()) != background) begin
+      fail($sformatf("model BACKGROUND reset 0x%08h, testbench 0x%08h", mbm_background_reset(),
+                     background));
+    end
+    for (int e = 0; e < 16; e++) begin
+      if (32'(mbm_algo_reset(e)) != algo[e]) fail($sformatf("model ALGO[%0d] reset differs", e));
+    end
+    mbm_fill(seed);
+  endfunction
+
+  task main();
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "gonogo_clean";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("build=%s", build_name));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    verbose = $test$plusargs("verbose");
+    name = test;
+    process::self().srandom(seed);
+    note($sformatf("test %s seed %0d, %0d memories", test, seed, build.num_mems));
+    setup_model();
+    for (int m = 0; m < 8; m++) begin
+      repair_reg[m] = '{0, 0, 0};
+      repair_prev[m] = '{0, 0, 0};
+    end
+    reset_pulse(0, 4);
+    repair_reset_pulse(0, 4);
+    fork
+      run();
+    join_none
+    wait_until(8);
+
+    case (test)
+      "registers": test_registers();
+      "lock": test_lock();
+      "gonogo_clean": test_gonogo_clean();
+      "gonogo_faults": test_gonogo_faults();
+      "repair_parallel": test_repair(0);
+      "repair_serial": test_repair(1);
+      "spare_row_bad": test_bad_spares(1, 0);
+      "spare_io_bad": test_bad_spares(0, 1);
+      "spare_both_bad": test_bad_spares(1, 1);
+      "spare_all_bad": test_bad_spares(2, 2);
+      "multibit": test_multibit();
+      "first_last": test_first_last();
+      "mixed_geometry": test_mixed_geometry();
+      "start_busy": test_start_busy();
+      "start_tie": test_start_tie();
+      "cfg_refused": test_cfg_refused();
+      "busy_writes": test_busy_writes();
+      "abort_pass": test_abort("pass");
+      "abort_pause": test_abort("pause");
+      "abort_gap": test_abort("gap");
+      "abort_switch": test_abort("switch");
+      "abort_retest": test_abort("retest");
+      "abort_round": test_abort("round");
+      "abort_drain": test_abort("drain");
+      "abort_early": test_abort_early();
+      "abort_idle": test_abort_idle();
+      "reset_mid": test_reset_mid();
+      "reset_drain": test_reset_drain();
+      "repair_reset_mid": test_repair_reset_mid();
+      "reset_access": test_reset_access();
+      "log_full": test_log_full();
+      "detect_classes": test_detect_classes();
+      "intraword_coupling": test_intraword_coupling();
+      "retention": test_retention();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    finish();
+  endtask
+
+  // Final model checks and the verdict line
+  task finish();
+    wait_cycles(4);
+    if (mbm_dut_errors() != 0) error($sformatf("%0d memory accesses outside the array or order",
+                                               mbm_dut_errors()));
+    if (mbm_model_errors() != 0) error($sformatf("model error: %s", mbm_error_text()));
+    if (errors != 0) begin
+      $display("TEST FAILED %s seed %0d: %0d errors", name, seed, errors);
+      $fatal(1, "test failed");
+    end
+    $display("TEST PASSED %s seed %0d: %0d sessions, %0d cycles", name, seed, sessions_run,
+             vif.cycle);
+    $finish;
+  endtask
+
+  // Session helpers
+
+  function bit [31:0] all_mems();
+    return 32'(width_mask(build.num_mems));
+  endfunction
+
+  task configure(bit [31:0] cfg, bit [31:0] backgrounds, bit [31:0] pause = 0);
+    write(ADDR_SESSION_CFG, cfg);
+    write(ADDR_BACKGROUND, backgrounds);
+    write(ADDR_PAUSE_CYCLES, pause);
+  endtask
+
+  task program_algo(bit [31:0] words[$]);
+    foreach (words[e]) write(ADDR_ALGO + 16'(4 * e), words[e]);
+  endtask
+
+  function bit [31:0] session_word(bit [7:0] select, bit analysis, bit serial, bit fast_row,
+                                   int length);
+    return 32'(select) | (32'(analysis) << CFG_ANALYSIS) | (32'(serial) << CFG_SERIAL) |
+        (32'(fast_row) << CFG_FAST_ROW) | (32'(length) << 16);
+  endfunction
+
+  function bit [31:0] solid_and_bits();
+    return 32'h1 | (32'(width_mask(build.num_bit_bg)) << 8);
+  endfunction
+
+  task wait_apb_idle();
+    while (apb_queue.size() != 0 || apb_state != APB_IDLE) wait_cycles(1);
+  endtask
+
+  // Start a predicted session, optionally with a planned abort
+  task start(bit from_sm, output session_rec s, input longint abort_at = -1,
+             input bit abort_sm = 0);
+    longint r;
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, from_sm, abort_at);
+    if (from_sm) begin
+      int hold = int'($urandom_range(3, 1));
+      for (int n = 0; n < hold; n++) sm_start_at[r+longint'(n)] = 1;
+    end else begin
+      void'(post(ADDR_CTRL, 1, 32'h1, r));
+    end
+    if (abort_at >= 0) begin
+      if (abort_sm) sm_abort_at[abort_at] = 1;
+      else void'(post(ADDR_CTRL, 1, 32'h2, abort_at));
+    end
+  endtask
+
+  task run_session(bit from_sm = 0, longint abort_at = -1, bit abort_sm = 0);
+    session_rec s;
+    start(from_sm, s, abort_at, abort_sm);
+    wait_until(s.e + 2);
+    readback(s);
+  endtask
+
+  // Read every result register back against the model and empty the log
+  task readback(session_rec s);
+    bit [31:0] value;
+    longint fail_sum = 0;
+    int logged = 0;
+    int count;
+    bit [31:0] dropped;
+    read(ADDR_STATUS, value);
+    read(ADDR_CFG_ERROR, value);
+    read(ADDR_IRQ_STATUS, value);
+    for (int m = 0; m < build.num_mems; m++) begin
+      read(ADDR_MEM + 16'(16 * m), value);
+      read(ADDR_MEM + 16'(16 * m + 4), value);
+      fail_sum += longint'(value);
+    end
+    read(ADDR_LOG_DROPPED, dropped);
+    read(ADDR_LOG_COUNT, value);
+    count = int'(value);
+    for (int i = 0; i < count; i++) begin
+      read(ADDR_LOG_HEAD0, value);
+      read(ADDR_LOG_HEAD1, value);
+      read(ADDR_LOG_MASK_LO, value);
+      read(ADDR_LOG_MASK_HI, value);
+      write(ADDR_LOG_POP, 32'h1);
+      logged++;
+    end
+    read(ADDR_LOG_COUNT, value);
+    read(ADDR_LOG_HEAD0, value);
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int k = 0; k < 4; k++) read(ADDR_REPAIR + 16'(16 * m + 4 * k), value);
+    end
+
+    // Check the log identity on what the block reported
+    if (s.cut_at < 0 && longint'(logged) + longint'(dropped) != fail_sum) begin
+      error($sformatf("log identity: %0d logged + %0d dropped, MEM_FAILS sum %0d", logged,
+                      dropped, fail_sum));
+    end
+    if (s.cut_at < 0) begin
+      for (int m = 0; m < build.num_mems; m++) begin
+        if (mbm_compare_sides(m) != 0) begin
+          error($sformatf("memory %0d: %0d cells differ between the block's memory and the model",
+                          m, mbm_compare_sides(m)));
+        end
+      end
+    end
+    last_end = s.e;
+    note($sformatf("session R=%0d read back: STATUS 0x%02h, fails %0d, logged %0d, dropped %0d",
+                   s.r, held_status, fail_sum, logged, dropped));
+    report_passes(s);
+    write(ADDR_IRQ_STATUS, 32'h3F);
+  endtask
+
+  // Print each pass's length against its budget
+  function void report_passes(session_rec s);
+    if (s.aborted || s.cfg_error != 0 || s.cut_at >= 0) return;
+    for (int i = 0; i < pass_first.size(); i++) begin
+      longint next = (i + 1 < pass_first.size()) ? pass_first[i+1] : s.e;
+      longint length = next - pass_first[i];
+      longint budget = pass_slots[i] + longint'(build.max_rl) + 7;
+      $display("PASS_CYCLES %s %s pass %0d kind %0d round %0d mems %02h slots %0d cycles %0d budget %0d %s",
+               build_name, name, i, pass_kind[i], pass_round[i], pass_mems[i], pass_slots[i],
+               length, budget, (length <= budget) ? "ok" : "OVER");
+      if (length > budget) error($sformatf("pass %0d takes %0d cycles, budget %0d", i, length,
+                                           budget));
+    end
+    if (observed_begin != s.b || observed_done != s.e) begin
+      error($sformatf("bist_active rose in %0d and done in %0d, model %0d and %0d",
+                      observed_begin, observed_done, s.b, s.e));
+    end
+  endfunction
+
+  // Fault helpers
+
+  function void fault(int m, int kind, int row, int col, int bit_index, int value,
+                      int aggressor_row = 0, int aggressor_col = 0, int aggressor_bit = 0,
+                      longint param = 0);
+    if (mbm_fault(m, kind, row, col, bit_index, aggressor_row, aggressor_col, aggressor_bit,
+                  value, param) < 0) begin
+      fail($sformatf("model refused fault kind %0d on memory %0d", kind, m));
+    end
+    faults_added++;
+    note($sformatf("fault kind %0d memory %0d cell (%0d,%0d,%0d) value %0d aggressor (%0d,%0d,%0d) param %0d",
+                   kind, m, row, col, bit_index, value, aggressor_row, aggressor_col,
+                   aggressor_bit, param));
+  endfunction
+
+  function void stuck(int m, int row, int col, int bit_index, int value);
+    fault(m, MBM_FAULT_STUCK, row, col, bit_index, value);
+  endfunction
+
+  function int random_row(int m);
+    return int'($urandom_range(build.rows[m] - 1));
+  endfunction
+
+  function int random_col(int m);
+    return int'($urandom_range(build.col_mux[m] - 1));
+  endfunction
+
+  function int random_bit(int m);
+    return int'($urandom_range(build.dw[m] - 1));
+  endfunction
+
+  // Fail rows and IO columns that the spares of a memory can just cover
+  function void repairable_faults(int m);
+    int rows_faulty = int'($urandom_range(build.sr[m]));
+    int ios_faulty = int'($urandom_range(build.si[m]));
+    for (int n = 0; n < rows_faulty; n++) begin
+      int row = random_row(m);
+      int col = random_col(m);
+      stuck(m, row, col, random_bit(m), int'($urandom_range(1)));
+      if ($urandom_range(1) != 0) stuck(m, row, random_col(m), random_bit(m), int'($urandom_range(1)));
+    end
+    for (int n = 0; n < ios_faulty; n++) begin
+      int bit_index = random_bit(m);
+      stuck(m, random_row(m), random_col(m), bit_index, int'($urandom_range(1)));
+      if ($urandom_range(1) != 0) stuck(m, random_row(m), random_col(m), bit_index, 1);
+    end
+  endfunction
+
+  // Tests
+
+  task test_registers();
+    bit [31:0] value;
+    bit slverr;
+    bit [15:0] holes[$];
+    session_rec s;
+
+    note("reset values");
+    for (bit [15:0] addr = 0; addr < 16'h0C0; addr += 4) begin
+      if (is_mapped(addr)) read(addr, value);
+    end
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int k = 0; k < 16; k += 4) read(ADDR_MEM + 16'(16 * m + k), value);
+      for (int k = 0; k < 16; k += 4) read(ADDR_REPAIR + 16'(16 * m + k), value);
+    end
+
+    note("unmapped addresses refuse reads and writes");
+    holes = '{16'h008, 16'h00C, 16'h01C, 16'h02C, 16'h038, 16'h03C, 16'h04C, 16'h06C, 16'h07C,
+              16'h0C0, 16'h0FC, 16'h180, 16'h1FC, 16'h280, 16'h300, 16'h1000, 16'hFFFC};
+    if (build.num_mems < 8) begin
+      holes.push_back(ADDR_MEM + 16'(16 * build.num_mems));
+      holes.push_back(ADDR_MEM + 16'(16 * build.num_mems + 4));
+      holes.push_back(ADDR_REPAIR + 16'(16 * build.num_mems));
+      holes.push_back(ADDR_REPAIR + 16'(16 * build.num_mems + 8));
+    end
+    foreach (holes[i]) begin
+      read(holes[i], value);
+      apb_write(holes[i], $urandom, 4'hF, -1, slverr);
+    end
+
+    note("read-only registers ignore writes");
+    begin
+      bit [15:0] read_only[$] = '{ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_CFG_ERROR,
+                                  ADDR_LOG_HEAD0, ADDR_LOG_COUNT, ADDR_LOG_DROPPED, ADDR_MEM,
+                                  ADDR_MEM + 16'h4, ADDR_MEM + 16'h8, ADDR_MEM + 16'hC,
+                                  ADDR_REPAIR + 16'hC};
+      foreach (read_only[i]) begin
+        write(read_only[i], $urandom);
+        read(read_only[i], value);
+      end
+    end
+
+    note("writable registers with random strobes");
+    repeat (60) begin
+      bit [15:0] targets[$] = '{ADDR_IRQ_ENABLE, ADDR_SESSION_CFG, ADDR_BACKGROUND,
+                                ADDR_PAUSE_CYCLES, ADDR_ALGO + 16'(4 * $urandom_range(15))};
+      bit [15:0] addr;
+      int m = int'($urandom_range(build.num_mems - 1));
+      targets.push_back(ADDR_REPAIR + 16'(16 * m + 4 * $urandom_range(2)));
+      addr = targets[$urandom_range(targets.size() - 1)];
+      apb_write(addr, $urandom, 4'($urandom), -1, slverr);
+      read(addr, value);
+    end
+
+    note("W1C interrupt status after a refused start");
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    configure(session_word(0, 0, 0, 0, 6), solid_and_bits());
+    program_algo(
+        '{32'h0001_0000, 32'h000C_0004, 32'h0006_0004, 32'h000C_0006, 32'h0006_0006, 32'h0});
+    start(0, s);
+    wait_until(s.e + 2);
+    read(ADDR_IRQ_STATUS, value);
+    apb_write(ADDR_IRQ_STATUS, 32'h1, 4'h0, -1, slverr);
+    read(ADDR_IRQ_STATUS, value);
+    write(ADDR_IRQ_STATUS, 32'h2);
+    read(ADDR_IRQ_STATUS, value);
+    readback(s);
+    read(ADDR_IRQ_STATUS, value);
+  endtask
+
+  task test_lock();
+    bit [31:0] value;
+    bit slverr;
+    session_rec s;
+    note("LOCK needs its strobe");
+    apb_write(ADDR_CTRL, 32'h100, 4'h1, -1, slverr);
+    read(ADDR_CTRL, value);
+    write(ADDR_CTRL, 32'h100);
+    read(ADDR_CTRL, value);
+
+    note("locked: CTRL and configuration writes refused");
+    apb_write(ADDR_CTRL, 32'h1, 4'hF, -1, slverr);
+    apb_write(ADDR_CTRL, 32'h0, 4'hF, -1, slverr);
+    apb_write(ADDR_SESSION_CFG, 32'h0, 4'hF, -1, slverr);
+    apb_write(ADDR_BACKGROUND, 32'h0, 4'hF, -1, slverr);
+    apb_write(ADDR_PAUSE_CYCLES, 32'h5, 4'hF, -1, slverr);
+    apb_write(ADDR_ALGO, 32'h0, 4'hF, -1, slverr);
+    apb_write(ADDR_REPAIR, 32'h8000_0001, 4'hF, -1, slverr);
+    apb_write(ADDR_IRQ_ENABLE, 32'h3F, 4'hF, -1, slverr);
+    wait_cycles(10);
+    if (vif.bist_active !== 0) error("a locked APB start started a session");
+
+    note("locked: sm_start still runs the reset configuration");
+    start(1, s);
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("rst_n clears LOCK");
+    wait_apb_idle();
+    reset_pulse(vif.cycle + 2, 3);
+    wait_cycles(6);
+    read(ADDR_CTRL, value);
+    write(ADDR_SESSION_CFG, all_mems() | (32'd6 << 16));
+  endtask
+
+  task test_gonogo_clean();
+    note("reset configuration from sm_start");
+    run_session(1);
+    note("all backgrounds, fast-row, APB start");
+    configure(session_word(8'(all_mems()), 0, 0, 1, 6), 32'hF | solid_and_bits());
+    run_session(0);
+    note("serial go/no-go");
+    configure(session_word(8'(all_mems()), 0, 1, 0, 6), 32'h3);
+    run_session(1);
+  endtask
+
+  task test_gonogo_faults();
+    for (int m = 0; m < build.num_mems; m++) begin
+      repeat ($urandom_range(3, 1)) stuck(m, random_row(m), random_col(m), random_bit(m),
+                                          int'($urandom_range(1)));
+    end
+    run_session(1);
+    configure(session_word(8'(all_mems()), 0, int'($urandom_range(1)) != 0,
+                         int'($urandom_range(1)) != 0, 6), solid_and_bits() | 32'h6);
+    run_session(0);
+  endtask
+
+  task test_repair(bit serial);
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    configure(session_word(8'(all_mems()), 1, serial, 0, 6), 32'h1);
+    run_session(0);
+    note("second session on the repaired memories");
+    run_session(1);
+    note("go/no-go with the committed repair");
+    configure(session_word(8'(all_mems()), 0, serial, 1, 6), solid_and_bits());
+    run_session(0);
+  endtask
+
+  // Stuck cells in rows_bad spare rows and ios_bad spare IOs
+  task test_bad_spares(int rows_bad, int ios_bad);
+    for (int m = 0; m < build.num_mems; m++) begin
+      int spare_rows = (rows_bad > build.sr[m]) ? build.sr[m] : rows_bad;
+      int spare_ios = (ios_bad > build.si[m]) ? build.si[m] : ios_bad;
+      stuck(m, random_row(m), random_col(m), random_bit(m), int'($urandom_range(1)));
+      for (int s = 0; s < spare_rows; s++) begin
+        for (int c = 0; c < build.col_mux[m]; c++) stuck(m, build.rows[m] + s, c, random_bit(m), 0);
+      end
+      for (int s = 0; s < spare_ios; s++) stuck(m, random_row(m), random_col(m), build.dw[m] + s, 1);
+    end
+    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h1);
+    run_session(0);
+    configure(session_word(8'(all_mems()), 1, 1, 1, 6), 32'h3);
+    run_session(1);
+  endtask
+
+  task test_multibit();
+    for (int m = 0; m < build.num_mems; m++) begin
+      int row = random_row(m);
+      int col = random_col(m);
+      for (int n = 0; n <= build.si[m]; n++) stuck(m, row, col, n * 2 % build.dw[m], n % 2);
+      if (m % 2 == 1) begin
+        int other = (row + 1) % build.rows[m];
+        for (int n = 0; n <= build.si[m] + 1; n++) stuck(m, other, col, build.dw[m] - 1 - n, 1);
+      end
+    end
+    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h1);
+    run_session(0);
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int r = 0; r <= build.sr[m] + 1; r++) begin
+        stuck(m, (3 * r + 1) % build.rows[m], 0, r % build.dw[m], 0);
+        stuck(m, (3 * r + 1) % build.rows[m], 0, (r + 3) % build.dw[m], 1);
+      end
+    end
+    configure(session_word(8'(all_mems()), 1, 1, 0, 6), 32'h1);
+    run_session(1);
+  endtask
+
+  task test_first_last();
+    for (int m = 0; m < build.num_mems; m++) begin
+      stuck(m, 0, 0, 0, 1);
+      stuck(m, build.rows[m] - 1, build.col_mux[m] - 1, build.dw[m] - 1, 0);
+    end
+    for (int fast_row = 0; fast_row < 2; fast_row++) begin
+      configure(session_word(8'(all_mems()), 0, 0, fast_row != 0, 6), 32'h1);
+      run_session(0);
+      configure(session_word(8'(all_mems()), 1, 0, fast_row != 0, 6), 32'h1);
+      run_session(1);
+    end
+  endtask
+
+  task test_mixed_geometry();
+    for (int fast_row = 0; fast_row < 2; fast_row++) begin
+      note($sformatf("parallel pass, FAST_ROW %0d", fast_row));
+      configure(session_word(8'(all_mems()), 0, 0, fast_row != 0, 6), 32'hF);
+      run_session(0);
+      note($sformatf("serial passes, FAST_ROW %0d", fast_row));
+      configure(session_word(8'(all_mems()), 0, 1, fast_row != 0, 6), 32'h1);
+      run_session(1);
+    end
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    configure(session_word(8'(all_mems()), 1, 0, 1, 6), 32'h1);
+    run_session(0);
+  endtask
+
+  task test_start_busy();
+    session_rec s;
+    bit [31:0] value;
+    note("APB start while busy is ignored");
+    write(ADDR_IRQ_ENABLE, 32'h10);
+    start(1, s);
+    wait_until(s.b + 20);
+    write(ADDR_CTRL, 32'h1);
+    read(ADDR_STATUS, value);
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("sm_start while busy sets SM_MISSED and fails the session");
+    start(0, s);
+    wait_until(s.b + 10);
+    sm_start_at[vif.cycle + 2] = 1;
+    wait_until(s.e + 2);
+    readback(s);
+    if (held_status[ST_SM_MISSED] !== 1 || vif.fail !== 1) error("SM_MISSED session did not fail");
+
+    note("start in the last busy cycle is ignored, in the next it is served");
+    start(1, s);
+    wait_until(s.e - 4);
+    sm_start_at[s.e - 2] = 1;
+    wait_until(s.e + 2);
+    readback(s);
+    start(0, s);
+    wait_until(s.e + 2);
+    readback(s);
+  endtask
+
+  // APB start and sm_start in the same cycle: sm_start wins, the APB start is ignored
+  task test_start_tie();
+    session_rec s;
+    longint r;
+    write(ADDR_IRQ_ENABLE, 32'h10);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h1);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    void'(post(ADDR_CTRL, 1, 32'h1, r));
+    sm_start_at[r] = 1;
+    wait_until(s.e + 2);
+    readback(s);
+  endtask
+
+  task test_cfg_refused();
+    bit [31:0] pause_algo[$];
+    note("a failing session, so that the refused start has results to clear");
+    stuck(0, random_row(0), random_col(0), random_bit(0), 1);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h1);
+    run_session(1);
+    note("MEM_SELECT zero");
+    configure(session_word(0, 0, 0, 0, 6), 32'h1);
+    run_session(0);
+    if (build.num_mems < 8) begin
+      note("MEM_SELECT above NUM_MEMS");
+      configure(session_word(8'(1 << build.num_mems) | 8'h1, 0, 0, 0, 6), 32'h1);
+      run_session(1);
+    end
+    note("ALGO_LENGTH 0 and 17");
+    configure(session_word(8'(all_mems()), 0, 0, 0, 0), 32'h1);
+    run_session(0);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 17), 32'h1);
+    run_session(1);
+    note("no implemented background");
+    configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h0);
+    run_session(0);
+    if (build.num_bit_bg < 6) begin
+      configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h1 << (8 + build.num_bit_bg));
+      run_session(0);
+    end
+    note("pause element with PAUSE_CYCLES zero");
+    pause_algo = '{32'h0001_0000, 32'h1, 32'h0};
+    program_algo(pause_algo);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 3), 32'h1, 0);
+    run_session(1);
+    note("pause in entry 15 counts when ALGO_LENGTH is above 16");
+    write(ADDR_ALGO + 16'h4, 32'h000C_0004);
+    write(ADDR_ALGO + 16'h3C, 32'h1);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 31), 32'h1, 0);
+    run_session(0);
+    note("every cause at once");
+    configure(session_word(0, 0, 0, 0, 20), 32'h0, 0);
+    run_session(1);
+    note("an accepted session clears CFG_ERROR");
+    write(ADDR_ALGO + 16'h3C, 32'h0);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 3), 32'h1, 7);
+    run_session(0);
+  endtask
+
+  task test_busy_writes();
+    session_rec s;
+    bit [31:0] value;
+    bit slverr;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h3);
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    start(0, s);
+    wait_until(s.r + 2);
+    repeat (3) begin
+      int m = int'($urandom_range(build.num_mems - 1));
+      apb_write(ADDR_SESSION_CFG, $urandom, 4'hF, -1, slverr);
+      apb_write(ADDR_BACKGROUND, $urandom, 4'hF, -1, slverr);
+      apb_write(ADDR_PAUSE_CYCLES, $urandom, 4'hF, -1, slverr);
+      apb_write(ADDR_ALGO + 16'(4 * $urandom_range(15)), $urandom, 4'hF, -1, slverr);
+      apb_write(ADDR_REPAIR + 16'(16 * m + 4 * $urandom_range(2)), $urandom, 4'hF, -1, slverr);
+      read(ADDR_STATUS, value);
+      read(ADDR_MEM + 16'(16 * m), value);
+      read(ADDR_MEM + 16'(16 * m + 4), value);
+      read(ADDR_LOG_COUNT, value);
+      read(ADDR_LOG_DROPPED, value);
+      read(ADDR_LOG_HEAD1, value);
+      read(ADDR_CFG_ERROR, value);
+      write(ADDR_IRQ_ENABLE, 32'(irq_enable) ^ 32'h1);
+      wait_cycles(int'($urandom_range(200)));
+    end
+    wait_until(s.e + 2);
+    readback(s);
+  endtask
+
+  // Abort in one phase of a repair session with a pause element, then restart
+  task test_abort(string phase);
+    session_rec s;
+    longint q = -1;
+    bit [31:0] algo_words[$] = '{32'h0001_0000, 32'h000C_0004, 32'h1, 32'h0006_0004,
+                                 32'h000C_0006, 32'h0006_0006, 32'h0};
+    program_algo(algo_words);
+    for (int m = 0; m < build.num_mems; m++) begin
+      stuck(m, random_row(m), random_col(m), random_bit(m), 0);
+      fault(m, MBM_FAULT_TRANSITION, random_row(m), random_col(m), random_bit(m), 0);
+      if (build.sr[m] > 0) begin
+        for (int c = 0; c < build.col_mux[m]; c++) stuck(m, build.rows[m], c, random_bit(m), 1);
+      end
+    end
+    configure(session_word(8'(all_mems()), 1, 0, 0, 7), 32'h1, 40);
+
+    note("reference session for the timeline");
+    run_session(0);
+    case (phase)
+      "pass": q = pass_first[0] + 2 + longint'($urandom_range(30));
+      "pause": q = pass_first[0] + 2 + longint'(3 * max_words()) + longint'($urandom_range(39));
+      "gap": q = pass_last_slot[0] + longint'($urandom_range(build.max_rl + 4, 1));
+      "switch": q = (pass_first.size() > 1) ? pass_first[1] - 2 + longint'($urandom_range(3)) : -1;
+      "retest": q = (pass_first.size() > 1) ? pass_first[1] + 10 : -1;
+      "round": q = first_round_pass(1);
+      "drain": q = s_end_minus(longint'($urandom_range(build.max_rl + 5, 2)));
+      default: fail("unknown abort phase");
+    endcase
+    if (q < 0) begin
+      error($sformatf("the reference session has no %s phase to abort", phase));
+      return;
+    end
+    q = q - pass_first[0];
+    note($sformatf("abort %0d cycles after the first pass begins", q));
+    begin
+      longint r = vif.cycle + 6;
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      s = predict(r, 0, r + 4 + q);
+      void'(post(ADDR_CTRL, 1, 32'h1, r));
+      if ($urandom_range(1) != 0) sm_abort_at[r+4+q] = 1;
+      else void'(post(ADDR_CTRL, 1, 32'h2, r + 4 + q));
+      wait_until(s.e + 2);
+      if (!s.aborted) error("the model did not take the abort");
+      readback(s);
+    end
+    note("restart after the abort");
+    run_session(1);
+  endtask
+
+  // Abort arbitrated in R + 2 or R + 3, on an accepted and on a refused start
+  task test_abort_early();
+    session_rec s;
+    for (int refused = 0; refused < 2; refused++) begin
+      for (int offset = 1; offset <= 2; offset++) begin
+        longint r;
+        configure(session_word((refused != 0) ? 8'h0 : 8'(all_mems()), 0, 0, 0, 6), 32'h1);
+        wait_apb_idle();
+        r = vif.cycle + 6;
+        note($sformatf("abort requested in R + %0d, %s start", offset,
+                       (refused != 0) ? "refused" : "accepted"));
+        s = predict(r, 0, r + longint'(offset));
+        void'(post(ADDR_CTRL, 1, 32'h1, r));
+        sm_abort_at[r+longint'(offset)] = 1;
+        wait_until(s.e + 2);
+        if (!s.aborted) error("the model did not take the early abort");
+        readback(s);
+      end
+    end
+    configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h1);
+    run_session(0);
+  endtask
+
+  // An abort while idle does nothing and does not stop a start in the same cycle
+  task test_abort_idle();
+    session_rec s;
+    bit [31:0] value;
+    sm_abort_at[vif.cycle + 3] = 1;
+    write(ADDR_CTRL, 32'h2);
+    wait_cycles(4);
+    read(ADDR_STATUS, value);
+    read(ADDR_IRQ_STATUS, value);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h1);
+    wait_apb_idle();
+    begin
+      longint r = vif.cycle + 6;
+      s = predict(r, 1);
+      sm_start_at[r] = 1;
+      sm_abort_at[r] = 1;
+      wait_until(s.e + 2);
+      readback(s);
+    end
+  endtask
+
+  longint last_end;
+  function longint s_end_minus(longint back);
+    return last_end - back;
+  endfunction
+
+  function longint first_round_pass(int round);
+    foreach (pass_round[i]) if (pass_round[i] == round) return pass_first[i] + 5;
+    return -1;
+  endfunction
+
+  function int max_words();
+    int words = 0;
+    for (int m = 0; m < build.num_mems; m++) begin
+      if (build.rows[m] * build.col_mux[m] > words) words = build.rows[m] * build.col_mux[m];
+    end
+    return words;
+  endfunction
+
+  task test_reset_mid();
+    session_rec s;
+    bit [31:0] value;
+    bit slverr;
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    write(ADDR_REPAIR, 32'h8000_0001);
+    configure(session_word(8'(all_mems()), 1'($urandom_range(1)), 0, 0, 6), 32'h1);
+    start(1, s);
+    wait_until(s.b + longint'($urandom_range(int'(s.e - s.b) - 1)));
+    wait_apb_idle();
+    note("rst_n low in mid-session, then an APB access in the first cycle after it");
+    begin
+      longint low = vif.cycle + 2;
+      int cycles = int'($urandom_range(3, 1));
+      apb_txn t;
+      reset_pulse(low, cycles);
+      sm_start_at[low] = 1;
+      t = post(ADDR_SESSION_CFG, 0, 0, low + longint'(cycles) + 1);
+      while (!t.complete) wait_cycles(1);
+      low = vif.cycle + 3;
+      reset_pulse(low, 1);
+      t = post(ADDR_IRQ_ENABLE, 1, 32'h3F, low + 2);
+      while (!t.complete) wait_cycles(1);
+    end
+    read(ADDR_IRQ_ENABLE, value);
+    read(ADDR_STATUS, value);
+
+    note("resynchronize the memories and run again");
+    mbm_fill(seed + 1);
+    run_session(0);
+  endtask
+
+  // rst_n in each drain cycle after the last slot
+  task test_reset_drain();
+    session_rec s;
+    bit [31:0] words[$] = '{32'h0001_0000, 32'h0};
+    for (int offset = 1; offset <= build.max_rl + 5; offset++) begin
+      mbm_fill(seed + offset);
+      configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+      program_algo(words);
+      run_session(0);
+      start(0, s);
+      wait_until(s.e - 8);
+      note($sformatf("rst_n in drain cycle Z + %0d", offset));
+      reset_pulse(pass_last_slot[pass_last_slot.size()-1] + longint'(offset), 2);
+      wait_until(s.e + 4);
+    end
+    mbm_fill(seed);
+    write(ADDR_SESSION_CFG, session_word(8'(all_mems()), 0, 0, 0, 6));
+    run_session(1);
+  endtask
+
+  task test_repair_reset_mid();
+    session_rec s;
+    bit [31:0] value;
+    bit slverr;
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    for (int m = 0; m < build.num_mems; m++) write(ADDR_REPAIR + 16'(16 * m), 32'h8000_0001);
+    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h1);
+    start(0, s);
+    wait_until(s.b + 30);
+    note("repair_rst_n low in mid-session");
+    repair_reset_pulse(vif.cycle + 3, 3);
+    begin
+      apb_txn t = post(ADDR_REPAIR, 0, 0, vif.cycle + 4);
+      while (!t.complete) wait_cycles(1);
+      t = post(ADDR_REPAIR + 16'h8, 0, 0, vif.cycle + 2);
+      while (!t.complete) wait_cycles(1);
+    end
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("repair_rst_n while idle, and an access in the first cycle after it");
+    for (int m = 0; m < build.num_mems; m++) write(ADDR_REPAIR + 16'(16 * m), 32'h8000_0002);
+    wait_apb_idle();
+    begin
+      longint low = vif.cycle + 4;
+      apb_txn t;
+      repair_reset_pulse(low, 2);
+      t = post(ADDR_REPAIR, 1, 32'h8000_0003, low + 3);
+      while (!t.complete) wait_cycles(1);
+      t = post(ADDR_REPAIR, 0, 0, vif.cycle + 2);
+      while (!t.complete) wait_cycles(1);
+    end
+    configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h1);
+    run_session(1);
+  endtask
+
+  task test_reset_access();
+    bit [31:0] value;
+    for (int gap = 0; gap < 3; gap++) begin
+      longint c;
+      wait_apb_idle();
+      c = vif.cycle + 3;
+      reset_pulse(c, 2);
+      begin
+        apb_txn t = post(ADDR_PAUSE_CYCLES, 1, 32'h55 + 32'(gap), c + 3 + longint'(gap));
+        while (!t.complete) wait_cycles(1);
+      end
+      read(ADDR_PAUSE_CYCLES, value);
+      c = vif.cycle + 3;
+      repair_reset_pulse(c, 2);
+      begin
+        apb_txn t = post(ADDR_REPAIR + 16'h8, 1, 32'h8181, c + 3 + longint'(gap));
+        while (!t.complete) wait_cycles(1);
+      end
+      read(ADDR_REPAIR + 16'h8, value);
+    end
+    note("sm_start held through rst_n counts in the first cycle after it");
+    wait_apb_idle();
+    begin
+      longint c = vif.cycle + 4;
+      session_rec s;
+      reset_pulse(c, 2);
+      for (longint n = c; n < c + 4; n++) sm_start_at[n] = 1;
+      wait_until(c + 1);
+      s = predict(c + 2, 1);
+      wait_until(s.e + 2);
+      readback(s);
+    end
+  endtask
+
+  task test_log_full();
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int w = 0; w < 3; w++) stuck(m, 0, w % build.col_mux[m], w, w % 2);
+      stuck(m, build.rows[m] - 1, 0, 1, 1);
+    end
+    configure(session_word(8'(all_mems()), 0, 0, 0, 6), 32'h1);
+    write(ADDR_IRQ_ENABLE, 32'h20);
+    run_session(1);
+    if (held_dropped == 0) error("log_full expected dropped events");
+    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h3);
+    run_session(0);
+  endtask
+
+  // One fault of each class, March C- with solid and bit-index backgrounds
+  task test_detect_classes();
+    int kinds[$] = '{MBM_FAULT_STUCK, MBM_FAULT_TRANSITION, MBM_FAULT_AD_NONE, MBM_FAULT_AD_ALSO,
+                     MBM_FAULT_AD_SHARE, MBM_FAULT_INVERSION, MBM_FAULT_IDEMPOTENT,
+                     MBM_FAULT_STATE};
+    int m = int'($urandom_range(build.num_mems - 1));
+    configure(session_word(8'(1 << m), 0, 0, 0, 6), solid_and_bits());
+    foreach (kinds[i]) begin
+      for (int pairing = 0; pairing < 2; pairing++) begin
+        bit same_word = pairing != 0;
+        int row = random_row(m);
+        int col = random_col(m);
+        int bit_index = random_bit(m);
+        int arow = same_word ? row : (row + 1 + random_row(m)) % build.rows[m];
+        int acol = same_word ? col : random_col(m);
+        int abit = same_word ? (bit_index + 1 + int'($urandom_range(build.dw[m] - 2))) % build.dw[m]
+            : random_bit(m);
+        int value = int'($urandom_range(1));
+        longint param = longint'($urandom_range(1));
+        if (kinds[i] inside {MBM_FAULT_AD_NONE, MBM_FAULT_AD_ALSO, MBM_FAULT_AD_SHARE} &&
+            same_word) continue;
+        if (arow == row && acol == col && !same_word) arow = (row + 1) % build.rows[m];
+        mbm_clear_faults(m);
+        fault(m, kinds[i], row, col, bit_index, value, arow, acol, abit, param);
+        run_session(0);
+        if (held_mem_fails[m] == 0) begin
+          error($sformatf("fault kind %0d (%s) not detected on memory %0d", kinds[i],
+                          same_word ? "same word" : "other word", m));
+        end
+      end
+    end
+  endtask
+
+  // Intra-word coupling at every bit distance, without and with bit-index backgrounds
+  task test_intraword_coupling();
+    int kinds[3] = '{MBM_FAULT_INVERSION, MBM_FAULT_IDEMPOTENT, MBM_FAULT_STATE};
+    for (int m = 0; m < build.num_mems; m++) begin
+      if (build.dw[m] < 8) continue;
+      for (int distance = 1; distance < build.dw[m]; distance++) begin
+        int kind = kinds[distance%3];
+        int victim = int'($urandom_range(build.dw[m] - 1 - distance));
+        int aggressor = victim + distance;
+        int row = random_row(m);
+        int col = random_col(m);
+        int value = int'($urandom_range(1));
+        longint param = longint'($urandom_range(1));
+        if (kind == MBM_FAULT_STATE) param = longint'(value);
+        if ($urandom_range(1) != 0) begin
+          int swap = victim;
+          victim = aggressor;
+          aggressor = swap;
+        end
+        mbm_clear_faults(m);
+        fault(m, kind, row, col, victim, value, row, col, aggressor, param);
+        configure(session_word(8'(1 << m), 0, 0, 0, 6), 32'h1);
+        run_session(0);
+        if (kind == MBM_FAULT_STATE && held_mem_fails[m] != 0) begin
+          error($sformatf("memory %0d distance %0d: state coupling detected with the solid background only",
+                          m, distance));
+        end
+        note($sformatf("memory %0d distance %0d kind %0d: %0d fails with the solid background",
+                       m, distance, kind, held_mem_fails[m]));
+        configure(session_word(8'(1 << m), 0, 0, 0, 6), solid_and_bits());
+        run_session(1);
+        if (held_mem_fails[m] == 0) begin
+          error($sformatf("memory %0d distance %0d: missed with the bit-index backgrounds", m,
+                          distance));
+        end
+      end
+      mbm_clear_faults(m);
+    end
+  endtask
+
+  // March with a pause pair against retention faults
+  task test_retention();
+    int delay = 60;
+    bit [31:0] words[$] = '{32'h0001_0000, 32'h1, 32'h000C_0004, 32'h1, 32'h0000_0004};
+    for (int m = 0; m < build.num_mems; m++) begin
+      fault(m, MBM_FAULT_RETENTION, random_row(m), random_col(m), random_bit(m), 0, 0, 0, 0,
+            longint'(delay));
+      fault(m, MBM_FAULT_RETENTION, random_row(m), random_col(m), random_bit(m), 1, 0, 0, 0,
+            longint'(delay));
+    end
+    program_algo(words);
+    note("pause shorter than the retention time");
+    configure(session_word(8'(all_mems()), 0, 0, 0, 5), 32'h1, 5);
+    run_session(0);
+    note("pause longer than the retention time");
+    configure(session_word(8'(all_mems()), 0, 0, 0, 5), 32'h1, 32'(delay + max_words() + 10));
+    run_session(1);
+    for (int m = 0; m < build.num_mems; m++) begin
+      if (held_mem_fails[m] == 0) error($sformatf("memory %0d: retention fault missed", m));
+    end
+    note("repair session with the pause pair");
+    configure(session_word(8'(all_mems()), 1, 0, 0, 5), 32'h1, 32'(delay + max_words() + 10));
+    run_session(0);
+  endtask
+
+  // Random configurations, algorithms and faults
+  task test_random();
+    int kinds[$] = '{MBM_FAULT_STUCK, MBM_FAULT_TRANSITION, MBM_FAULT_AD_NONE, MBM_FAULT_AD_ALSO,
+                     MBM_FAULT_AD_SHARE, MBM_FAULT_INVERSION, MBM_FAULT_IDEMPOTENT,
+                     MBM_FAULT_STATE, MBM_FAULT_READ_DISTURB, MBM_FAULT_RETENTION};
+    repeat (3) begin
+      int length = int'($urandom_range(5, 1));
+      bit [31:0] words[$];
+      bit [7:0] select;
+      for (int e = 0; e < length; e++) begin
+        bit [31:0] word = 0;
+        if ($urandom_range(7) == 0) word = 32'h1;
+        else begin
+          int ops = int'($urandom_range(3, 1));
+          word[1] = 1'($urandom);
+          word[4:2] = 3'(ops - 1);
+          for (int k = 0; k < ops; k++) begin
+            word[16+2*k] = 1'($urandom);
+            word[17+2*k] = 1'($urandom);
+          end
+          if (e == 0) word[16] = 1;
+        end
+        words.push_back(word);
+      end
+      program_algo(words);
+      do select = 8'($urandom) & 8'(all_mems()); while (select == 0);
+      configure(session_word(select, 1'($urandom), 1'($urandom), 1'($urandom), length),
+              ($urandom & 32'hF) | 32'h1 | (($urandom & 32'(width_mask(build.num_bit_bg))) << 8),
+              32'($urandom_range(30, 1)));
+      for (int m = 0; m < build.num_mems; m++) begin
+        mbm_clear_faults(m);
+        repeat ($urandom_range(3)) begin
+          int kind = kinds[$urandom_range(kinds.size() - 1)];
+          bit array_only = kind inside {MBM_FAULT_AD_NONE, MBM_FAULT_AD_ALSO, MBM_FAULT_AD_SHARE};
+          int row = int'($urandom_range(build.rows[m] + (array_only ? 0 : build.sr[m]) - 1));
+          int bit_index = int'($urandom_range(build.dw[m] + (array_only ? 0 : build.si[m]) - 1));
+          fault(m, kind, row, random_col(m), bit_index, int'($urandom_range(1)), random_row(m),
+                random_col(m), random_bit(m), (kind == MBM_FAULT_RETENTION) ?
+                longint'($urandom_range(200, 20)) : longint'($urandom_range(1)));
+        end
+      end
+      if ($urandom_range(3) == 0) begin
+        session_rec s;
+        start(1'($urandom), s);
+        wait_until(s.e + 2);
+        readback(s);
+      end else begin
+        run_session(1'($urandom));
+      end
+    end
+  endtask
+endclass
