@@ -78,11 +78,11 @@ include dv/unit/unit.mk
 include dv/tb/tb.mk
 include dv/cut/cut.mk
 include dv/cut/topup.mk
+include dv/mbist/mbist.mk
 include dv/mutants.mk
 include dv/icarus/icarus.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
-include dv/mbist/mbist.mk
 
 # Synthesis, timing, layout and gate-level checks, outside CI
 include syn/syn.mk

@@ -20,10 +20,12 @@ MUTANT_TB_unit_capture_d8 := $(UNIT_VFLAGS) --top-module tb_capture_seq \
 export MUTANT_TB_top_small MUTANT_TB_top_tree2 MUTANT_TB_unit_pattern_small \
   MUTANT_TB_unit_capture_d8 MUTANT_DIR MUTANT_TIMEOUT MUTANT_BUILD_TIMEOUT MUTANT_PROOF_TIMEOUT
 
-.PHONY: mutants mutants-baseline mutants-run
+.PHONY: mutants lbist-mutants mutants-baseline mutants-run
+
+mutants: lbist-mutants mbist-mutants
 
 # Check every testbench on the unchanged RTL first, then run one check per mutant
-mutants: $(MODEL_LIB) $(HEADER_LIB)
+lbist-mutants: $(MODEL_LIB) $(HEADER_LIB)
 	@mkdir -p $(MUTANT_DIR) && rm -f $(MUTANT_DIR)/*.result && date +%s > $(MUTANT_DIR)/start
 	@$(MUTANT_RUN) testbenches | xargs -P $(MUTANT_JOBS) -I{} \
 	  $(CHECK) mutants-baseline-{} $(MUTANT_RUN) baseline {}
@@ -32,3 +34,29 @@ mutants: $(MODEL_LIB) $(HEADER_LIB)
 	  tail -n 1 build/logs/mutant-{}.log'
 	@$(CHECK) mutants-summary $(MUTANT_RUN) summary
 	@tail -n 1 build/logs/mutants-summary.log
+
+# SRAM BIST mutants: their own table, unit folder and work folder, run by the same script
+MBIST_MUTANT_DIR ?= build/mbist_mutants
+MBIST_MUTANT_ENV := MUTANT_TABLE=dv/tests/cases/mbist_mutants.tsv MUTANT_UNIT_DIR=rtl/mbist \
+  MUTANT_DIR=$(MBIST_MUTANT_DIR)
+MUTANT_TB_top_mbist_small = $(MBIST_TB_VFLAGS) $(MBIST_TB_PARAMS_small) $(MBIST_TB_CHECKERS) \
+  $(MBIST_TB_SOURCES) $(MBIST_MODEL_LIB)
+MUTANT_TB_top_mbist_multi3 = $(MBIST_TB_VFLAGS) $(MBIST_TB_PARAMS_multi3) $(MBIST_TB_CHECKERS) \
+  $(MBIST_TB_SOURCES) $(MBIST_MODEL_LIB)
+MUTANT_TB_unit_bira_r2i2_w64 = $(MBIST_UNIT_VFLAGS) --top-module tb_mbist_bira \
+  $(call mbist_bira_gparams,bira_r2i2_w64) $(abspath $(MBIST_UNIT_VLT)) $(MBIST_BIRA_SOURCES)
+export MUTANT_TB_top_mbist_small MUTANT_TB_top_mbist_multi3 MUTANT_TB_unit_bira_r2i2_w64
+
+.PHONY: mbist-mutants
+
+# Check every testbench on the unchanged RTL first, then run one check per mutant
+mbist-mutants: $(MBIST_MODEL_LIB) $(MBIST_UNIT_VLT)
+	@mkdir -p $(MBIST_MUTANT_DIR) && rm -f $(MBIST_MUTANT_DIR)/*.result && \
+	  date +%s > $(MBIST_MUTANT_DIR)/start
+	@env $(MBIST_MUTANT_ENV) $(MUTANT_RUN) testbenches | xargs -P $(MUTANT_JOBS) -I{} \
+	  env $(MBIST_MUTANT_ENV) $(CHECK) mbist-mutants-baseline-{} $(MUTANT_RUN) baseline {}
+	@env $(MBIST_MUTANT_ENV) $(MUTANT_RUN) ids | xargs -P $(MUTANT_JOBS) -I{} sh -c \
+	  'env $(MBIST_MUTANT_ENV) $(CHECK) mbist-mutant-{} $(MUTANT_RUN) run {} | tr "\n" " "; echo; \
+	  tail -n 1 build/logs/mbist-mutant-{}.log'
+	@env $(MBIST_MUTANT_ENV) $(CHECK) mbist-mutants-summary $(MUTANT_RUN) summary
+	@tail -n 1 build/logs/mbist-mutants-summary.log

@@ -9,7 +9,7 @@ import subprocess
 import sys
 import tempfile
 
-UNITS = [
+LBIST_UNITS = [
     "rlb_regfile",
     "rlb_session_ctrl",
     "rlb_pattern_gen",
@@ -21,7 +21,7 @@ UNITS = [
 
 # Targets that carry values rather than decide when something happens. Every
 # other assignment, and every condition, counts as control logic.
-DATA_TARGETS = {
+LBIST_DATA_TARGETS = {
     "rlb_regfile": {
         "w", "u", "staging", "staging_next", "cfg.cfg", "seed_table", "seed_view", "seed_pick",
         "cfg.seed_data", "read_data", "rdata_q", "byte_mask", "write_bits", "sig_hi_q",
@@ -44,7 +44,7 @@ DATA_TARGETS = {
 
 # Rows per unit in the first draw as (control, data), 15 of each. Units without data
 # lines take control lines only.
-QUOTA = {
+LBIST_QUOTA = {
     "rlb_regfile": (2, 3),
     "rlb_session_ctrl": (5, 0),
     "rlb_pattern_gen": (1, 3),
@@ -70,7 +70,7 @@ OPERATORS = [
 ]
 
 # Default test per unit, replaced by hand with the fastest test that should kill the row
-DEFAULT_TEST = {
+LBIST_DEFAULT_TEST = {
     "rlb_regfile": ("top_small", "registers", "1"),
     "rlb_session_ctrl": ("top_small", "lbist_random", "1"),
     "rlb_pattern_gen": ("unit_pattern_small", "pg_random", "1"),
@@ -79,6 +79,79 @@ DEFAULT_TEST = {
     "rlb_compactor": ("top_small", "lbist_random", "1"),
     "rlb_misr": ("top_small", "lbist_random", "1"),
 }
+
+# SRAM BIST units, their data targets, first-draw quotas and default tests
+MBIST_UNITS = [
+    "rlb_mbist_regfile",
+    "rlb_mbist_ctrl",
+    "rlb_mbist_seq",
+    "rlb_mbist_port",
+    "rlb_mbist_bira",
+    "rlb_mbist_fail_log",
+]
+
+MBIST_DATA_TARGETS = {
+    "rlb_mbist_regfile": {
+        "read_data", "w", "word", "log_head0_word", "log_head1_word", "session_view",
+        "mem_status_word", "background_view", "fail_count", "repair", "staging", "algorithm",
+        "rdata_q", "wdata_q", "addr_q", "strb_q", "mask", "irq_enable",
+    },
+    "rlb_mbist_ctrl": {
+        "causes", "causes_q", "cfg_error_q", "plan_words", "max_words_q", "mem_result_q",
+        "commit_value", "plan_round", "round_q",
+    },
+    "rlb_mbist_seq": {
+        "op_write_next", "op_invert_next", "op_down_next", "op_index_next", "bg_index_next",
+        "element_index_next", "op_write", "op_invert", "op_down",
+    },
+    "rlb_mbist_port": {
+        "wdata_q", "address_q", "word", "expected", "difference", "failing", "fail_mask_q",
+        "fail_row_q", "fail_column_q", "fail_tag_q", "info_q", "flip", "pass_repair", "repair_q",
+        "repair_row_addr", "repair_io_index", "io_bits", "mem",
+    },
+    "rlb_mbist_bira": {
+        "solution_q", "solution_next", "alloc_row", "alloc_io", "rows", "ios", "event_row",
+        "event_mask", "io_mask", "bits", "first_io", "second_io", "node", "row_rank", "io_rank",
+        "best", "mem",
+    },
+    "rlb_mbist_fail_log": {"incoming", "head_q", "dropped_q", "log"},
+}
+
+MBIST_QUOTA = {
+    "rlb_mbist_regfile": (2, 3),
+    "rlb_mbist_ctrl": (5, 1),
+    "rlb_mbist_seq": (3, 1),
+    "rlb_mbist_port": (2, 4),
+    "rlb_mbist_bira": (2, 4),
+    "rlb_mbist_fail_log": (1, 2),
+}
+
+MBIST_DEFAULT_TEST = {
+    "rlb_mbist_regfile": ("top_mbist_small", "registers", "1"),
+    "rlb_mbist_ctrl": ("top_mbist_small", "random", "1"),
+    "rlb_mbist_seq": ("top_mbist_small", "random", "1"),
+    "rlb_mbist_port": ("top_mbist_small", "random", "1"),
+    "rlb_mbist_bira": ("unit_bira_r2i2_w64", "bira_exact", "1"),
+    "rlb_mbist_fail_log": ("top_mbist_small", "gonogo_faults", "1"),
+}
+
+# Each block draws from its own folder into its own table
+BLOCKS = {
+    "lbist": {
+        "units": LBIST_UNITS, "data": LBIST_DATA_TARGETS, "quota": LBIST_QUOTA,
+        "tests": LBIST_DEFAULT_TEST, "rtl": "rtl", "table": "dv/tests/cases/mutants.tsv",
+        "prefix": "m", "results": "build/mutants/results.tsv",
+    },
+    "mbist": {
+        "units": MBIST_UNITS, "data": MBIST_DATA_TARGETS, "quota": MBIST_QUOTA,
+        "tests": MBIST_DEFAULT_TEST, "rtl": "rtl/mbist", "table": "dv/tests/cases/mbist_mutants.tsv",
+        "prefix": "b", "results": "build/mbist_mutants/results.tsv",
+    },
+}
+UNITS = LBIST_UNITS
+DATA_TARGETS = LBIST_DATA_TARGETS
+QUOTA = LBIST_QUOTA
+DEFAULT_TEST = LBIST_DEFAULT_TEST
 
 COLUMNS = ["id", "unit", "class", "operator", "old_text", "new_text", "testbench", "test",
            "seed", "status", "reason"]
@@ -502,15 +575,25 @@ def unique_lines(path):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants into the table")
-    parser.add_argument("--rtl", default="rtl")
-    parser.add_argument("--table", default="dv/tests/cases/mutants.tsv")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="lbist")
+    parser.add_argument("--rtl", help="folder of the units, by default the block's")
+    parser.add_argument("--table", help="mutant table, by default the block's")
     parser.add_argument("--seed", required=True, help="seed of the shuf random source")
     parser.add_argument("--count", type=int, default=30,
                         help="rows to add in a later draw, half control")
-    parser.add_argument("--results", default="build/mutants/results.tsv",
-                        help="last run, for rows that did not build")
+    parser.add_argument("--results", help="last run, for rows that did not build")
     parser.add_argument("--list", action="store_true", help="print the candidate pools only")
     args = parser.parse_args()
+
+    # Take the block's units, folder and table
+    global UNITS, DATA_TARGETS, QUOTA, DEFAULT_TEST
+    block = BLOCKS[args.block]
+    UNITS, DATA_TARGETS, QUOTA, DEFAULT_TEST = (block["units"], block["data"], block["quota"],
+                                                block["tests"])
+    args.rtl = args.rtl or block["rtl"]
+    args.table = args.table or block["table"]
+    args.results = args.results or block["results"]
+    prefix = block["prefix"]
 
     # Collect the candidate lines of every unit, keeping those that some operator changes
     pools = {(unit, klass): [] for unit in UNITS for klass in ("control", "data")}
@@ -586,7 +669,8 @@ def main():
     if not header:
         header = [
             "# Deliberate test bugs: one-line RTL faults for mutation testing.",
-            "# make mutants applies each row to its own copy of rtl/ under build/mutants/,",
+            f"# make mutants applies each row to its own copy of rtl/ under "
+            f"{os.path.dirname(args.results)}/,",
             "# never to the product, and runs the named test against it. Rows are drawn by",
             "# scripts/draw_mutants.py and are only ever added. A row leaves (status removed)",
             "# only when its mutant does not build or its line is gone.",
@@ -597,11 +681,11 @@ def main():
         number += 1
         testbench, test, seed = DEFAULT_TEST[line.unit]
         rows.append({
-            "id": f"m{number:02d}", "unit": line.unit, "class": klass, "operator": operator,
+            "id": f"{prefix}{number:02d}", "unit": line.unit, "class": klass, "operator": operator,
             "old_text": line.text, "new_text": new.strip(), "testbench": testbench,
             "test": test, "seed": seed, "status": "active", "reason": "-",
         })
-        print(f"[draw] m{number:02d} {line.unit}:{line.number} {klass} {operator}")
+        print(f"[draw] {prefix}{number:02d} {line.unit}:{line.number} {klass} {operator}")
     write_table(args.table, header, rows)
     print(f"[draw] table {args.table} has {len(rows)} rows")
 

@@ -11,7 +11,8 @@ import sys
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
-TABLE = os.path.join(ROOT, "dv/tests/cases/mutants.tsv")
+TABLE = os.path.join(ROOT, os.environ.get("MUTANT_TABLE", "dv/tests/cases/mutants.tsv"))
+UNIT_DIR = os.environ.get("MUTANT_UNIT_DIR", "rtl")
 WORK = os.path.join(ROOT, os.environ.get("MUTANT_DIR", "build/mutants"))
 RUNTIME_OBJECTS = ["verilated.o", "verilated_dpi.o", "verilated_timing.o", "verilated_threads.o"]
 KILL_PATTERN = re.compile(r"TEST FAILED|Assertion failed|%Error: \S+\.sv:\d+")
@@ -39,10 +40,10 @@ def read_rows():
                 columns = fields
                 continue
             if len(fields) != len(columns):
-                sys.exit(f"mutants.tsv: cannot parse row: {line}")
+                sys.exit(f"{os.path.basename(TABLE)}: cannot parse row: {line}")
             rows.append(dict(zip(columns, fields)))
     if columns is None:
-        sys.exit("mutants.tsv: no header row")
+        sys.exit(f"{os.path.basename(TABLE)}: no header row")
     return rows
 
 
@@ -194,7 +195,7 @@ def cmd_baseline(args):
 
 def apply_mutation(folder, row):
     """Replace the one line whose text is old_text; False if it is missing or repeated."""
-    path = os.path.join(folder, "rtl", row["unit"] + ".sv")
+    path = os.path.join(folder, UNIT_DIR, row["unit"] + ".sv")
     with open(path) as handle:
         lines = handle.read().split("\n")
     hits = [n for n, line in enumerate(lines) if line.strip() == row["old_text"]]
