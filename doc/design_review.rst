@@ -284,3 +284,166 @@ The first run of det_abort_switch failed in the testbench, not in the design.
 Its scoreboard expected idle outputs in Q + 2 when a new start was arbitrated
 in that cycle, where the specification keeps the aborted session's schedule,
 and it now predicts that cycle from the aborted session.
+
+SRAM BIST engine
+----------------
+
+The plan of the SRAM BIST engine was reviewed in the same way before design
+work, and its specification was reviewed again, by working concrete cases
+through it, before the top-level tests ran. Test names below are those of
+``dv/tests/cases/mbist_tests.list`` (``mbist``), the analyzer testbench
+(``bira``) and the reference model's self-test (``model``), all run by ``make
+test``.
+
+Review of the plan
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MB1
+     - A 64-bit memory under March C- with the four planned backgrounds: a
+       state coupling fault that forces bit 2 to 1 while bit 0 holds 1 is
+       never seen, because every background writes bits 0 and 2 alike.
+     - Medium
+     - Bit-index backgrounds, in which bit *i* of background *k* is bit *k* of
+       *i*. A memory narrower than a background's index sees it as solid.
+     - ``mbist`` intraword_coupling on the 64-bit and 39-bit memories of the
+       multi3 build: every bit distance, state coupling missed with the solid
+       background alone and detected with the bit-index backgrounds, as the
+       model predicts.
+   * - MB2
+     - Two spare rows and one spare IO, one stuck-at cell, spare row 0 faulty:
+       every analyzer succeeds with one spare, the chosen one maps to spare
+       row 0, and the retest rejects a repairable memory.
+     - Medium
+     - A retest fail marks the serving spare as bad, and the memory gets
+       another analysis with its good spares and another retest, for at most
+       SR + SI + 1 rounds.
+     - ``mbist`` spare_row_bad, spare_io_bad, spare_both_bad, spare_all_bad;
+       ``bira`` random maps with faulty spares; ``model`` MB2 case.
+   * - MB3
+     - The repair outputs change twice while ``mem_test_en`` stays high, and a
+       wrapper that samples them when it rises runs the retest unrepaired.
+     - Medium
+     - The outputs are synchronous levels that change only with no access in
+       flight and apply two cycles later, and the controller leaves that gap.
+     - The port checker's ``a_repair_quiet`` and ``a_repair_gap`` in every
+       ``mbist`` run; the memory models apply repair inputs exactly two cycles
+       late.
+   * - MB4
+     - A cell that cannot fall from 1, left at 1 by an aborted session, makes
+       a restarted session differ from an uninterrupted one.
+     - Medium
+     - Results depend only on the configuration and the memories' contents at
+       the start; the model carries contents through an abort.
+     - ``mbist`` abort_pass, abort_pause, abort_gap, abort_switch,
+       abort_retest, abort_round and abort_drain, each with a restart checked
+       against the model; ``model`` MB4 case.
+   * - MB5
+     - Memories of 4,096 × 1 and 64 × 8 words in one parallel pass spanned
+       32,768 addresses.
+     - Medium
+     - Each port keeps its own counters and geometry; an element takes its
+       operations times the largest word count.
+     - ``mbist`` mixed_geometry on the multi2, multi3 and SoC builds; the
+       PASS_CYCLES line of every pass.
+   * - MB6
+     - Saturating fail counts broke logged plus dropped equals the sum of the
+       fail counts.
+     - Low
+     - 32-bit fail counts.
+     - The log checker's ``a_identity``, and the read-back of every ``mbist``
+       session.
+   * - MB7
+     - Idling every memory output during ``rst_n`` contradicted the drain
+       rule.
+     - Low
+     - ``rst_n`` ends test mode at once; the drain applies to an abort and a
+       normal end.
+     - ``mbist`` reset_mid and reset_drain.
+   * - MB8
+     - "The first 16 fail events" contradicted one event per cycle.
+     - Low
+     - The log keeps the first 16 events that it takes.
+     - ``mbist`` log_full on the SoC and multi3 builds, with every memory
+       failing in the same cycles.
+
+Review of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - An APB abort and an ``sm_abort`` one cycle apart: the second is
+       arbitrated while the first drains, so the access cut-off, the fail
+       count and the cycle in which BUSY falls depend on the reading.
+     - Medium
+     - An abort arbitrated while an earlier abort drains does nothing.
+     - Not covered by a test: the model takes one abort per session. The
+       controller ignores such an abort by construction.
+   * - SR2
+     - A memory repaired in round 0 left test mode with its old repair before
+       the commit, and every repaired memory showed the old registers for one
+       cycle after it, which a wrapper applying repair two cycles late would
+       use for functional traffic.
+     - Medium
+     - A repair session keeps every selected memory in test mode until it
+       ends, and the ports load the committed value in E - 1, so the pins show
+       it from E.
+     - ``mbist`` repair_parallel, repair_serial and the spare tests compare
+       the repair pins in every cycle, E included.
+   * - SR3
+     - The port contract's drain rule did not except a reset by ``rst_n``.
+     - Low
+     - The contract states that ``rst_n`` ends test mode at once.
+     - ``mbist`` reset_mid and reset_drain.
+   * - SR4
+     - The abort's hold of the repair outputs contradicted the
+       ``repair_rst_n`` rule for memories outside test mode.
+     - Low
+     - The hold applies only to memories in test mode in Q + 2.
+     - Not covered by a test: the abort tests do not pulse ``repair_rst_n``.
+   * - SR5
+     - A cell's idle time between elements follows the largest word count of
+       the pass, so a retest over fewer memories can pass a spare with a
+       retention fault that an in-field run over all memories finds.
+     - Medium
+     - None: the pass budget of the plan sets the word count per pass. It is
+       listed in the known issues, and retention is tested with pause
+       elements.
+     - ``mbist`` retention (pause pair).
+   * - SR6
+     - An APB start that loses a tie to ``sm_start`` on an idle block: whether
+       it sets START_IGNORED was unclear.
+     - Low
+     - Every ignored start sets it in R + 2.
+     - ``mbist`` start_tie.
+   * - SR7
+     - The cycle in which ``repair_rst_n`` refuses a repair register access
+       was not stated.
+     - Low
+     - Every refusal is judged in the decision cycle.
+     - ``mbist`` repair_reset_mid and reset_access, which access the repair
+       registers while ``repair_rst_n`` is low and in the first cycle after it,
+       against the testbench's register mirror.
+   * - SR8
+     - The unit contract let a commit proceed under an abort arbitrated in
+       E - 1.
+     - Low
+     - ``commit`` is low when an abort wins in that cycle.
+     - ``mbist`` abort_drain, whose request cycle is drawn from E - MAX_RL - 5
+       to E - 2.
