@@ -19,8 +19,9 @@ set far_max [expr {0.60 * $clk_period}]
 # The flops that drive and receive the block's ports sit on the same clock
 # tree as the block, so every port is timed against a virtual clock of the
 # same period whose source latency stands for their clock arrival. The
-# latency is the block's own insertion delay, 200 ps to 370 ps, as the
-# clock-tree report of make pnr-large_256 measured it. Timing the ports from
+# latency is the block's own insertion delay, 200 ps to 370 ps at the slow
+# corner, as the clock-tree report of make pnr-small measured it before the
+# ports were timed this way. Timing the ports from
 # the ideal edge instead would ask the hold repair to cover the whole
 # insertion delay behind every input. The latency must be a source latency,
 # because a virtual clock's network latency is dropped once the clock tree is

@@ -10,9 +10,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # The ports are timed against a virtual clock whose source latency stands for
 # the clock arrival at the flops that drive and receive them, as for the LBIST
 # block. The block has not been laid out yet, so the latency is the LBIST
-# block's insertion delay of 200 ps to 370 ps from the clock-tree report of
-# make pnr-large_256, and it must be replaced by this block's own figure once
-# it has a layout.
+# block's insertion delay of 200 ps to 370 ps at the slow corner from the
+# clock-tree report of make pnr-small, and it must be replaced by this block's
+# own figure once it has a layout.
 set port_clk_min_latency 200
 set port_clk_max_latency 370
 create_clock -name port_clk -period $clk_period
