@@ -173,3 +173,66 @@ Weaknesses
        seed at the top level, and the pattern-generator testbench runs LBIST
        sessions only. It is the one unhit line or branch of ``make coverage``.
      - An unreached branch. ``make formal-ring_nonzero`` covers it.
+
+SRAM BIST engine
+----------------
+
+Every unit of the block is built and runs at the top level. The items below
+are its open targets and weaknesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Item
+     - Description
+     - Corruption or hang
+   * - Coverage, proofs and layout
+     - Not yet run for this block. ``make coverage`` and ``make formal`` cover
+       the LBIST block only, and ``make pnr`` has no SRAM BIST build.
+     - Not yet measured.
+   * - Gate-level checks
+     - Not yet run for this block. ``make gate-test`` covers the LBIST
+       netlists only.
+     - Not yet measured.
+   * - Size of the SoC build
+     - ``make synth-mbist_soc`` maps the SoC build to 31,710 cells and 4,570
+       flops, above the plan's estimate of about 20,000 cells and 4,000 flops.
+       Each analyzer keeps its own 64-bit first-set-bit search, and the fail
+       log holds 16 entries of 97 bits in flops.
+     - None. One shared search on the raw mask per memory would roughly halve
+       the analyzers, but changes the structure that the plan names.
+   * - Idle time between elements
+     - A cell's idle time between two elements follows the largest word count
+       of the pass, so a retest over fewer memories than the analysis pass can
+       pass a spare with a retention fault that a later run over all memories
+       finds. A round 1 analysis over fewer memories can likewise see no fail
+       and end the memory repaired with no spares.
+     - None. Retention is meant to be tested with pause elements, whose length
+       is the same in every pass.
+   * - Requests that meet in the testbench
+     - The reference model predicts one session at a time and takes one abort
+       per session. These are not exercised at the top level: a second abort
+       during an abort's drain, a start in the first cycle after another
+       session, a staging write in R + 1, a ``LOG_POP`` during a session, a W1C
+       write on the edge of an event, a setup phase inside an open access, and
+       ``repair_rst_n`` during an abort.
+     - None known. The register file's own behaviour in these cases follows
+       the specification by construction and was not shown by a test.
+   * - Reference model's faults
+     - A coupling fault's victim never disturbs a further cell, address-decoder
+       faults act on physical words after the repair mapping, and a memory
+       takes at most 64 faults. The model does not cover the register file,
+       and the testbench predicts ``repair_rst_n`` from its own mirror.
+     - A limit of the model.
+   * - Checker properties
+     - Verilator 5.052 let some property forms pass that should have failed: a
+       consequent joined by a top-level ``||``, two implications joined by
+       ``and``, and in one file a consequent ``x && y``. The block's checkers
+       avoid the first two. Not every property was shown to fire by a planted
+       fault.
+     - A limit of the checkers.
+   * - Fail-log entries without reset
+     - The 16 log entries are data flops with no reset. The head reads zero
+       while the log is empty, but no four-state X check of the block was run.
+     - None expected; not shown by an Icarus run.

@@ -104,6 +104,25 @@ clock. ``scan_en`` is constrained as a single-cycle path, which is stricter
 than the interface specification asks of the integrator. Inputs are driven by
 a ``BUFx2`` cell, and every output carries 2 fF.
 
+Every delay above is set against a virtual clock, ``port_clk``, of the same
+period, and not against ``clk``. The chip's flops at the far end of each port
+sit on the same clock tree as the block, so their clock arrives as late as the
+block's own. ``port_clk`` carries that arrival as a source latency of 200 ps
+(minimum) to 370 ps (maximum), the insertion delay of the block's tree at the
+slow corner in the clock-tree report of ``make pnr-small``. Timed from the
+ideal edge instead, an input's 20 ps minimum delay asked the hold repair to
+cover the whole insertion delay behind every input, which put buffer strings
+behind every ``chain_so`` and ``chan_in`` input and stopped the large build's
+layout. The latency makes input setup and output hold harder by up to the
+spread of the tree and input hold easier, and no clock, budget or margin was
+eased with it.
+
+Before the clock tree is built, ``clk`` is still ideal at zero while
+``port_clk`` arrives 200 ps to 370 ps later, so hold at a port reads short by
+that much in the synthesized netlist. ``make synth`` therefore judges hold only
+between the block's own flops and macros, and reports hold at the ports without
+judging it; ``make pnr`` judges every path with the propagated clock.
+
 Results
 ~~~~~~~
 

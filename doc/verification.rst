@@ -731,3 +731,79 @@ tasks that fail.
    * - ``rlb_misr``: the step keeps only the fold
      - single_bit_error FAIL, every task
      - ``a_error_kept`` and ``a_step``, ``top`` lbist_random 1
+
+SRAM BIST engine
+----------------
+
+The SRAM BIST block has its own reference model, testbenches, mutant table and
+make targets, all run by ``make ci``. The model and the tests are written from
+its interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - What it checks
+     - Make target
+   * - Reference model self-test
+     - hand-worked cycle numbers, address orders, backgrounds and repair
+       cases, and the analyzers against an exhaustive search on random fail
+       maps
+     - ``make mbist-model-test``
+   * - Analyzer testbench
+     - ``rlb_mbist_bira`` in every spare configuration, 10,000 random fail
+       maps each with good spares and with faulty spares, against its own
+       exhaustive search and its own copy of the allocation rule
+     - ``make mbist-unit-test``
+   * - Top-level tests
+     - every memory pin every cycle against the model, the result ports, and
+       the registers and the fail log read back after each session, in the
+       small, SoC and two multi-memory builds
+     - ``make mbist-top-test``
+   * - Bound checkers
+     - concurrent assertions of every unit (``rtl/mbist/checkers``), active in
+       every simulation
+     - (all simulations)
+   * - Lint and elaboration
+     - Verilator ``-Wall`` and slang on the SoC, small and two corner builds,
+       and Yosys elaboration that keeps the hierarchy while reading, so that a
+       signal driven from two units shows as a conflict
+     - ``make mbist-lint``, ``make mbist-elab``
+   * - Mutants
+     - 30 deliberate one-line faults of the block's own draw
+     - ``make mbist-mutants``
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``dv/mbist/model`` keeps two bit-level copies of every memory, with the same
+contents and faults. The testbench's memory models drive one copy with the pins
+that the RTL produces, and the model's predictor drives the other with the
+access stream that the specification calls for, so a fault that depends on
+time (retention) or on the repair inputs (applied exactly two cycles late)
+behaves the same in both when the RTL is right. The predictor works out every
+pass, slot, fail event, analyzer decision, retest mark, round, log entry and
+commit of a session, and an abort or a reset in it. It also checks every
+analysis verdict against a search over the subsets of faulty rows, and counts
+a disagreement as a model error that fails the test.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``dv/tests/cases/mbist_tests.list`` names each test with its build and seed.
+Every test starts the flops of the design from random values and runs with the
+bound checkers. After each session it reads back ``STATUS``, ``CFG_ERROR``,
+``IRQ_STATUS``, every ``MEM_STATUS`` and ``MEM_FAILS``, every log entry and
+``LOG_DROPPED``, and the repair registers, and checks the log identity. Each
+pass prints a ``PASS_CYCLES`` line with its slots, its measured length and its
+budget. The design review table names the test of each review finding.
+
+Mutation testing
+~~~~~~~~~~~~~~~~
+
+``dv/tests/cases/mbist_mutants.tsv`` holds the block's rows, drawn by
+``scripts/draw_mutants.py --block mbist`` and run by ``scripts/run_mutants.py``
+with the block's table and unit folder, half in control logic. Each row is
+applied to its own copy of ``rtl/`` under ``build/mbist_mutants/`` and never
+to the design. A row whose mutant survives is proved equivalent by eqy
+(``dv/mutants/<row>.eqy``) or waived with its reason, at most two.

@@ -135,6 +135,87 @@ is listed in `doc/known_issues.rst`. `doc/synthesis.rst` gives the constraints,
 the worst paths and the layout, and `doc/coverage.rst` the demonstration CUT and
 its fault simulation.
 
+## SRAM BIST engine
+
+`rlb_mbist_top` is a block of its own that tests up to eight single-port
+synchronous SRAMs at speed through their test ports. It runs March algorithms
+from a 16-entry table over solid, checkerboard, stripe and bit-index data
+backgrounds, analyzes each memory's fails against its spare rows and spare IOs
+while the test runs, applies the repair through the memories' repair inputs and
+retests. Its APB, start, abort and result conventions are those of the LBIST
+block, and it uses none of the LBIST block's units.
+
+```
+   APB4           sm_start sm_abort
+     |                  |   |
++----v-------------+  +-v---v-------------+
+| rlb_mbist_regfile|->| rlb_mbist_ctrl    |--> done pass fail bist_active
+| repair registers |<-| passes, rounds    |
++----^--------+----+  +--+-------------+--+
+     | log    | config   | pass         | clear, limits
++----+-------------+  +--v-----------+  +--v---------------+
+| rlb_mbist_       |  | rlb_mbist_seq|  | rlb_mbist_bira[m]|
+| fail_log         |  | March slots  |  | allocation-order |
++----^-------------+  +--+-----------+  | analyzers        |
+     | fail events       | one slot      +--^---------------+
+     |                   v per cycle        | fail events
+     |            +--------------------+    |
+     +------------| rlb_mbist_port[m]  |----+--> mem_test_en mem_ce mem_we
+                  | counters, compare, |       mem_addr mem_wdata
+                  | repair outputs     |<----- mem_rdata
+                  +--------------------+-----> repair_row_* repair_io_*
+```
+
+### Features
+
+- Up to eight single-port synchronous SRAMs of any geometry in range (2 to
+  4,096 rows, 1 to 8 words per row, 4 to 64 bits, read latency 1 or 2, 0 to 2
+  spare rows and spare IOs each), set per memory by 16-bit lanes of six
+  parameters. `rtl/mbist/rlb_mbist_soc.f` is the SoC build (four memories) and
+  `rtl/mbist/rlb_mbist_small.f` the small build (one memory).
+- A 16-entry algorithm table that resets to March C-, with up and down order,
+  1 to 8 operations per element and pause elements of up to 2^32 - 1 cycles.
+- Solid, checkerboard, row stripe, column stripe and bit-index backgrounds, the
+  last giving every pair of bits in a word both equal and opposite values.
+- One operation per cycle with no idle cycle inside a pass. Each memory follows
+  the shared slots in its own geometry and address order, and a pass takes its
+  slots plus `MAX_RL` + 7 cycles.
+- Per memory, one analyzer for each allocation order of its spares, taking a
+  whole fail word every cycle. The solution uses the fewest spares, a retest
+  marks faulty spares, and retry rounds use only the good ones.
+- Parallel or serial sessions, go/no-go sessions with the repair registers
+  applied, repair registers on their own reset with the commit at a normal end
+  only, a 16-entry fail log with a drop counter, and the LBIST block's start,
+  abort, LOCK and interrupt conventions. `sw/rlb_mbist_regs.h` is its register
+  header.
+
+### Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/mbist_interface.rst` | ports, registers, pass and session timeline, repair analysis |
+| `doc/mbist_design.rst` | units and their interface contracts |
+| `doc/design_review.rst` | review findings of the plan and the specification (section SRAM BIST engine) |
+| `doc/known_issues.rst` | open targets and weaknesses (section SRAM BIST engine) |
+
+### Measured results
+
+| Result | Figure | Make target |
+| --- | --- | --- |
+| Reference-model self-test (hand-worked cycle numbers, address orders, backgrounds, MB2 and MB4 cases, 4,500 random fail maps against the search) | 536 of 536 checks pass | `make mbist-model-test` |
+| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers bound) | 80 of 80 pass | `make mbist-top-test` |
+| Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 675 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
+| Repair analysis, 10,000 random maps per spare configuration (0 to 2 rows by 0 to 2 IOs, 64-bit and 39-bit words), with all spares good and with faulty spares | 360,000 maps, 80,559 repairable: 0 misses, 0 false claims, 0 solutions above the minimum | `make mbist-unit-test` |
+| Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
+| Intra-word coupling at every bit distance of the 64-bit and 39-bit memories | state coupling missed with the solid background alone and detected with the bit-index backgrounds at every distance | `make mbist-top-test` (`intraword_coupling`) |
+| Retention faults with a pause pair | detected | `make mbist-top-test` (`retention`) |
+| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +235.6 ps (slow corner), +932.5 ps between flops; hold between flops +36.7 ps (fast corner); 31,710 cells, 4,570 flops | `make synth-mbist_soc` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +296.8 ps (slow corner); hold between flops +36.7 ps; 12,914 cells, 2,197 flops | `make synth-mbist_small` (outside CI) |
+| Mutants (deliberate one-line RTL faults) | MUTANT_RESULT | `make mbist-mutants` |
+
+Coverage, formal proofs, layout and gate-level checks of this block have not
+been run yet, as `doc/known_issues.rst` lists.
+
 ## Release 1.0
 
 Version 1.0 ships the small build (`rtl/rlb_small.f`) and the large build
