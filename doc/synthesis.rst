@@ -126,10 +126,9 @@ judging it; ``make pnr`` judges every path with the propagated clock.
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make synth``, which runs
-``make synth-large`` and ``make synth-small`` with two cores each. Synthesis
-took 155 s and timing 49 s for the large build, and 141 s and 37 s for the
-small build.
+The figures below come from ``make synth-large`` and ``make synth-small`` with
+two cores each, on a machine shared with a layout run. Synthesis took 293 s and
+timing 78 s for the large build, and 1,425 s and 358 s for the small build.
 
 .. list-table::
    :header-rows: 1
@@ -154,17 +153,17 @@ small build.
      - 6,224 um\ :sup:`2`
      - 0
    * - Worst setup slack, slow corner
+     - +333.5 ps
+     - +333.5 ps
+   * - Worst setup slack between flops, slow corner
      - +514.7 ps
      - +601.6 ps
    * - Failing setup endpoints, slow corner
      - 0
      - 0
-   * - Worst hold slack, fast corner
-     - +13.7 ps
-     - +13.7 ps
-   * - Failing hold endpoints, fast corner
-     - 0
-     - 0
+   * - Worst hold slack between flops and macros, fast corner
+     - +33.1 ps
+     - +45.2 ps
 
 .. list-table:: Flops per unit
    :header-rows: 1
@@ -196,6 +195,12 @@ small build.
    * - ``rlb_top``
      - 6
      - 6
+
+In both builds the worst setup path runs from ``chan_in`` into its input flop
+(``u_pattern_gen.chan_q``), because the port clock's 370 ps latency comes on top
+of the 60% input budget. The paths between flops do not see the port clock, and
+the path tables below, taken at the constraints of release 1.0, still describe
+them: their worst slack is the same in both runs.
 
 The macro area is the footprint of the four macros in their LEF view.
 

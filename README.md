@@ -91,13 +91,15 @@ the pattern generator and the capture sequencer, top-level tests, galois checks,
 the four-state masking check in Icarus Verilog, the encoding rate), Yosys
 elaboration of every build, line, branch and cover-point coverage of the test
 runs, the SymbiYosys proofs and the mutants, and ends with a line
-`N passed, N failed`. `make lint`, `make test`, `make elab`, `make coverage`,
-`make formal` and `make mutants` run one group, and `make coverage` reads the
-data that the last `make test` left. `.ci/run` installs the Python packages into
-a virtual environment under `build/` and calls `make ci`. `make synth` and
-`make pnr` (outside CI) need the OpenROAD flow scripts in `FLOW_HOME`, and
-`make gate-test` (outside CI) needs Icarus Verilog and the small build's netlist
-from `make synth-small`.
+`N passed, N failed`. The same groups run the SRAM BIST block's lint,
+elaboration, tests and mutants, which `make mbist-lint`, `make mbist-elab`,
+`make mbist-test` and `make mbist-mutants` run alone. `make lint`, `make test`,
+`make elab`, `make coverage`, `make formal` and `make mutants` run one group,
+and `make coverage` reads the data that the last `make test` left. `.ci/run`
+installs the Python packages into a virtual environment under `build/` and
+calls `make ci`. `make synth` and `make pnr` (outside CI) need the OpenROAD flow
+scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs Icarus Verilog
+and the netlists of `make synth-small` and `make synth-large_256`.
 
 ## Measured results
 
@@ -117,9 +119,9 @@ All figures come from the make target named beside them, on the current tree.
 | Stuck-at coverage of the demonstration CUT, LBIST alone, 8,192 patterns | 96.04% of 24,864 collapsed faults (target 90%) | `make coverage-lbist` (outside CI; CI runs a 2,000-fault sample) |
 | The same with deterministic top-up (171 patterns) | 100.00% of detectable faults (target 99%) | `make coverage-topup` (outside CI; CI runs the sample flow) |
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
-| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +514.7 ps (slow corner), worst hold slack +13.7 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +601.6 ps (slow corner), worst hold slack +13.7 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
-| Small-build netlist with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values; every control output known after reset from X | `make gate-test` (outside CI) |
+| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +333.5 ps (slow corner), worst hold slack between flops and macros +33.1 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +333.5 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
+| Small-build netlist and large-build netlist at 256 chains, with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values on both; every control output known after reset from X on both | `make gate-test` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 987 of 988 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
