@@ -204,10 +204,9 @@ them: their worst slack is the same in both runs.
 
 The macro area is the footprint of the four macros in their LEF view.
 
-In the large build the worst setup path runs between flops, from the shadowed
+In the large build the worst setup path between flops runs from the shadowed
 configuration in the register file through the start check into the session
-controller. The flop-to-port paths of the outputs into the CUT and the pads
-follow at +645.9 ps. The table lists the worst paths between flops that
+controller. The table lists the worst paths between flops that
 ``make synth-large`` found at the slow corner, one for each pair of start and
 end registers. Logic depth counts the cells between the two flops. The seed
 table has three rows because its bits are mapped to three kinds of flop, and
@@ -476,10 +475,9 @@ ideal and wires are not estimated, so the slacks show the logic only. In a
 layout the mask-table macros can sit far from many of the 1,024 active-mask
 flops and compactor inputs, so their wires matter more than at any other path
 here, and a layout must time them again. The macro timing comes from one
-typical view and is not scaled to either corner. The hold margins that
-``make synth`` reports at the ``chain_so`` inputs (+13.7 ps in both builds)
-and at the macro inputs (+33.1 ps against a 50 ps hold requirement) are small
-before the clock tree is built. OpenSTA warns (STA-1111) that the XOR, XNOR and
+typical view and is not scaled to either corner. The hold margin at the macro
+inputs (+33.1 ps against a 50 ps hold requirement) is small before the clock
+tree is built. OpenSTA warns (STA-1111) that the XOR, XNOR and
 half-adder arcs of the fast-corner library, which is a later release than the
 slow-corner one, do not match the slow corner's arcs, and (STA-1140) that the
 macro library is read a second time for the fast corner. Hold through those
@@ -572,19 +570,21 @@ setup by +282.0 ps and hold by +18.7 ps. The known issues list the miss.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make gate-test`` runs two checks on the small build's netlist,
-``build/syn/results/asap7/rlb_small/base/1_2_yosys.v``, with the platform's
-Verilog models of the RVT cells. It is not part of ``make ci``, and it stops
-with a message when ``make synth-small`` has not written the netlist or when
-the RTL or the flow configuration is newer than the netlist. The
+``make gate-test`` runs two checks on each of two netlists, the small build's
+from ``make synth-small`` and the large build's at 256 chains from ``make
+synth-large_256``, both under ``build/syn/results/asap7/``, with the platform's
+Verilog models of the RVT cells and, for the large build, the behavioural model
+of its mask-table macro. It is not part of ``make ci``, and it stops with a
+message when a netlist is missing or when the RTL or the flow configuration is
+newer than it. The
 netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` takes the name
 ``rlb_top`` with the build's parameters, so the top-level testbench runs on the
 netlist as it is. The bound checkers are left out, because the units they bind
 to are flattened away, and every check of the test is made at the ports. The
 cell models have zero delay. The table gives the last run of
-``make gate-test``, on the netlist whose figures are given above. The other
-tests and the deliberate test bugs below ran on a netlist of an earlier
-version of the RTL.
+``make gate-test``, on the netlists whose synthesis figures are given above.
+The other tests and the deliberate test bugs below ran on a small-build
+netlist of an earlier version of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -596,11 +596,13 @@ version of the RTL.
    * - Top-level test ``lbist_random``, seed 1, in Verilator, every flop
        starting from a random value (``+verilator+rand+reset+2``): seven
        sessions, the last with the model's signature as the golden value
-     - passes. ``scan_en``, ``cut_clk_en``, ``bist_active``, ``chan_out``,
-       the result ports and ``irq`` equal the model's in every cycle,
-       ``chain_si`` at every shift pulse, and every register read its
-       expected value. The last session passes with signature ``0x205e95ab``.
-     - 316 s to build, 74 s to run
+     - passes on both netlists. ``scan_en``, ``cut_clk_en``, ``bist_active``,
+       ``chan_out``, the result ports and ``irq`` equal the model's in every
+       cycle, ``chain_si`` at every shift pulse, and every register read its
+       expected value. The last session of the small build passes with
+       signature ``0x205e95ab``.
+     - small: 467 s to build, 133 s to run; large at 256 chains: 440 s and
+       26 s, on a machine shared with a layout run
    * - Reset from X in Icarus Verilog, with the platform's own flop tables:
        ``rst_n`` low for one cycle, ``psel`` and ``penable`` low, the other
        APB inputs, ``chan_in`` and ``chain_so`` left at X
@@ -608,8 +610,9 @@ version of the RTL.
        ``fail``, ``irq``, ``pready``, ``pslverr`` and ``chan_out`` are 0 or 1
        in each of the 64 cycles after reset. All 27 bits are X before the
        first clock edge. Reads of ``ID`` and ``STATUS`` that follow return
-       their reset values.
-     - 9 s
+       their reset values. The same holds for the large build at 256 chains,
+       with its 16 ``chan_out`` bits.
+     - 21 s and 20 s
 
 The tests ``golden`` (seed 1) and ``lbist_random`` (seed 2) also pass on the
 netlist, run with ``make gate-sim GATE_TEST=golden GATE_SEED=1`` and
