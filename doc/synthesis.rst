@@ -483,6 +483,49 @@ slow-corner one, do not match the slow corner's arcs, and (STA-1140) that the
 macro library is read a second time for the fast corner. Hold through those
 cells was not checked separately.
 
+SRAM BIST engine
+~~~~~~~~~~~~~~~~
+
+``make synth-mbist_soc`` and ``make synth-mbist_small`` take the SRAM BIST
+builds through the same flow configuration, with ``syn/mbist_constraint.sdc``.
+Its port model is the LBIST block's: a ``port_clk`` with the same latency,
+40% of the cycle for the APB, safety-manager and reset ports and
+``bist_active`` and the result outputs, and 60% for the memory test ports and
+repair outputs, whose memories can sit across the die. The block has no RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - SoC build
+     - Small build
+   * - Standard cells
+     - 31,710
+     - 12,914
+   * - Flops
+     - 4,570
+     - 2,197
+   * - Worst setup slack, slow corner
+     - +235.6 ps
+     - +296.8 ps
+   * - Worst setup slack between flops, slow corner
+     - +932.5 ps
+     - +1,192.0 ps
+   * - Worst hold slack between flops, fast corner
+     - +36.7 ps
+     - +36.7 ps
+
+The worst paths start at a port: ``repair_rst_n`` and ``rst_n`` decide in the
+decision cycle whether an APB access is refused, and that decision reaches the
+write enables of the register file and the fail log's pop. Between flops the
+worst path of the SoC build is the analyzer loop of the memory with 64-bit
+words (depth 16 to 19), and in the small build the 32-bit fail counter. Per
+unit, the SoC build's flops are 1,609 in the fail log, 772 in the register
+file, 1,103 in the four ports, 630 in the four analyzers, 225 in the sequencer
+and 164 in the controller. Synthesis took 269 s and timing 31 s for the SoC
+build.
+
 Layout
 ~~~~~~
 

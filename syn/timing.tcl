@@ -121,6 +121,9 @@ set unit_flops [dict create]
 foreach flop $flop_cells {
   set unit top
   regexp {^\\?(u_[a-z_]+)[./]} [get_full_name $flop] match unit
+  if { [regexp {^\\?g_mem\[([0-9]+)\][./](u_[a-z_]+)[./]} [get_full_name $flop] match mem name] } {
+    set unit "${name}_$mem"
+  }
   dict incr unit_flops $unit
 }
 foreach unit [lsort [dict keys $unit_flops]] {
