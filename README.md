@@ -7,7 +7,9 @@ decompressor, pulses the core's clock gates for shift and at-speed
 launch-off-capture in up to eight clock domains, and compacts every unload
 through an X-masking XOR compactor into a MISR whose final value is compared with
 a golden signature. Software reaches it over APB4, and a safety manager can start
-and abort in-field runs with two pins.
+and abort in-field runs with two pins. The repository also holds a companion
+block of its own, the SRAM BIST engine with repair (see SRAM BIST engine
+below), which uses none of the LBIST block's units.
 
 ```
           APB4                                    sm_start  sm_abort
