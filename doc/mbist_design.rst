@@ -80,9 +80,10 @@ stat_if
      - high in cycle *R* + 1 of a winning start; clears ``MEM_FAILS``
    * - ``commit``, ``commit_mask``, ``commit_value``
      - ctrl
-     - high in cycle *E* - 1 of a repair session, and low when an abort wins
-       arbitration in that cycle; the register file writes the masked
-       memories' repair registers at its end, unless ``repair_rst_n`` is low
+     - high in cycle *E* - 1 of a repair session that no abort has ended, and
+       low when an abort wins arbitration in that cycle; the register file
+       writes the masked memories' repair registers at its end, unless
+       ``repair_rst_n`` or ``rst_n`` is low
 
 seq_if and op_if
 ~~~~~~~~~~~~~~~~
@@ -116,10 +117,12 @@ port_if
    * - ``load_repair[m]``, ``repair_mode[m]``
      - ctrl
      - high in *P* - 1 of a pass of memory *m*, and in *E* - 1 of a repair
-       session for every selected memory with the mode of its committed value:
-       the repair outputs load the mode's value at its end; otherwise, while
-       ``test_en[m]`` is low or ``rst_n`` is low, they load the repair
-       registers every cycle
+       session for every selected memory, with the mode of its committed value
+       (``REPAIR_REGISTERS`` where the commit leaves the registers alone)
+       unless an abort wins arbitration in that cycle: the repair outputs load
+       the mode's value at its end. While ``rst_n`` is low, and otherwise
+       while ``test_en[m]`` is low, they load the repair registers every
+       cycle
    * - ``flush``
      - ctrl
      - high in cycle *Q* + 2: no access from *Q* + 3 and every read in flight

@@ -218,8 +218,9 @@ the pass's first cycle *P* (see Passes): zero in an analysis pass, the memory's
 analysis solution in a retest pass, and the repair registers as they were in
 cycle *P* - 1 in a go/no-go pass. The one exception is cycle *E* of a repair
 session (see Session end), in which every selected memory already shows the
-value that the commit writes to its registers, so its repair outputs do not
-change when it returns to functional use.
+value that the commit writes to its registers, or its unchanged registers when
+the commit leaves them alone, so its repair outputs do not change when it
+returns to functional use.
 
 Reset
 -----
@@ -233,7 +234,8 @@ after it takes effect until ``rst_n`` rises, ``pready``, ``pslverr``,
 ``fail`` and ``irq`` are low, ``prdata`` is zero, and the repair outputs follow
 the repair registers as above. ``sm_start``, ``sm_abort`` and APB transfers are
 ignored in every cycle in which ``rst_n`` is low. A reset during a session ends
-it at once, with no drain, no result on the ports, no status and no commit. The
+it at once, with no drain, no result on the ports, no status and no commit, and
+``rst_n`` low in cycle *E* - 1 cancels the commit of that edge. The
 cycle after ``rst_n`` rises is a normal cycle, so an APB setup phase or a rise
 of ``sm_start`` in that cycle is served. An ``sm_start`` or ``sm_abort`` that is
 high in that cycle counts as a rising edge. The APB master must be reset
@@ -625,6 +627,10 @@ set. The register is cleared when a start wins arbitration.
      - ``PAUSE_CYCLES`` is 0 and one of the elements used is a pause element;
        the elements used are the first ``ALGO_LENGTH`` entries, or all 16 when
        ``ALGO_LENGTH`` is above 16
+   * - 4
+     - ``ANALYSIS`` is 1 and no element used is a March element with a read
+       operation, because such a session would end every memory ``CLEAN`` and
+       clear its repair registers
 
 IRQ_STATUS and irq
 ~~~~~~~~~~~~~~~~~~
@@ -870,7 +876,8 @@ to and including cycle *Q* + 2 + ``MAX_RL`` of the earlier one.
 An abort that is arbitrated while the block is busy ends the session:
 
 * the memory pins and the repair outputs follow the session schedule up to and
-  including cycle *Q* + 2;
+  including cycle *Q* + 2, except that an abort arbitrated in *E* - 1 keeps
+  the committed value of cycle *E* off the repair outputs (below);
 * from cycle *Q* + 3 no memory is accessed, and the reads in flight are
   discarded: a read issued in cycle *Q* - ``RL`` or earlier still makes its fail
   event, and a later read makes none;

@@ -183,11 +183,18 @@ module rlb_mbist_ctrl
 
   // Check the shadow configuration
   logic [ALGO_ENTRIES-1:0] pause_used;
+  logic [ALGO_ENTRIES-1:0] read_used;
   logic [CFG_ERROR_WIDTH-1:0] causes;
 
   always_comb begin
     for (int e = 0; e < ALGO_ENTRIES; e++) begin
       pause_used[e] = cfg.algorithm[e].pause && (ALGO_LENGTH_WIDTH'(e) < cfg.cfg.algo_length);
+      read_used[e]  = 1'b0;
+      for (int k = 0; k < MAX_OPS; k++) begin
+        if (k <= int'(cfg.algorithm[e].nops) && !cfg.algorithm[e].write[k]) read_used[e] = 1'b1;
+      end
+      read_used[e] = read_used[e] && !cfg.algorithm[e].pause &&
+          (ALGO_LENGTH_WIDTH'(e) < cfg.cfg.algo_length);
     end
   end
 
@@ -199,6 +206,7 @@ module rlb_mbist_ctrl
         (cfg.cfg.algo_length > ALGO_LENGTH_WIDTH'(ALGO_ENTRIES));
     causes[CFG_ERR_BACKGROUND] = cfg.cfg.background == '0;
     causes[CFG_ERR_PAUSE] = (cfg.cfg.pause_cycles == '0) && (pause_used != '0);
+    causes[CFG_ERR_NO_READ] = cfg.cfg.analysis_en && (read_used == '0);
   end
 
   // Judge every memory of the pass in the decision cycle

@@ -244,11 +244,12 @@ package rlb_mbist_pkg;
   } status_t;
 
   // Start check causes
-  localparam int CFG_ERROR_WIDTH = 4;
+  localparam int CFG_ERROR_WIDTH = 5;
   localparam int CFG_ERR_MEM_SELECT = 0;
   localparam int CFG_ERR_ALGO_LENGTH = 1;
   localparam int CFG_ERR_BACKGROUND = 2;
   localparam int CFG_ERR_PAUSE = 3;
+  localparam int CFG_ERR_NO_READ = 4;
 
   // Interrupt events
   localparam int IRQ_WIDTH = 6;

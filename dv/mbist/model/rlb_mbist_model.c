@@ -450,6 +450,24 @@ uint32_t mbm_cfg_check(void)
                 result |= MBM_CFG_PAUSE;
         }
     }
+
+    /* A repair session must read, or it would end every memory clean */
+    if ((g.session_cfg >> 8) & 1) {
+        int reads = 0;
+
+        for (int e = 0; e < used; e++) {
+            int ops = (int)((g.algo[e] >> 2) & 7) + 1;
+
+            if (g.algo[e] & 1)
+                continue;
+            for (int k = 0; k < ops; k++) {
+                if (!((g.algo[e] >> (16 + 2 * k)) & 1))
+                    reads = 1;
+            }
+        }
+        if (!reads)
+            result |= MBM_CFG_NO_READ;
+    }
     return result;
 }
 

@@ -57,6 +57,7 @@ extern "C" {
 #define MBM_CFG_ALGO_LENGTH (1u << 1)
 #define MBM_CFG_BACKGROUND (1u << 2)
 #define MBM_CFG_PAUSE (1u << 3)
+#define MBM_CFG_NO_READ (1u << 4)
 
 /* STATUS bits */
 #define MBM_STATUS_BUSY (1u << 0)

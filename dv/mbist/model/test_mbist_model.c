@@ -333,6 +333,17 @@ static void test_cfg_error(void)
     CHECK(mbm_cfg_check() == 0, "pause entry 2 beyond ALGO_LENGTH");
     mbm_set_cfg(session_cfg(0x1, 0, 0, 0, 3), 0x1, 0);
     CHECK(mbm_cfg_check() == MBM_CFG_PAUSE, "pause entry 2 with zero PAUSE_CYCLES");
+
+    /* A repair session needs a read among its elements */
+    mbm_set_algo(0, 0x00010000u);
+    mbm_set_algo(1, 0x00050004u);
+    mbm_set_cfg(session_cfg(0x1, 1, 0, 0, 2), 0x1, 0);
+    CHECK(mbm_cfg_check() == MBM_CFG_NO_READ, "repair session of writes only");
+    mbm_set_cfg(session_cfg(0x1, 0, 0, 0, 2), 0x1, 0);
+    CHECK(mbm_cfg_check() == 0, "go/no-go session of writes only");
+    mbm_set_algo(1, 0x00010004u);
+    mbm_set_cfg(session_cfg(0x1, 1, 0, 0, 2), 0x1, 0);
+    CHECK(mbm_cfg_check() == 0, "read as the second operation of element 1");
 }
 
 /* Memory 2 of the SoC build with one stuck cell and faulty spare rows */
