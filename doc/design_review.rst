@@ -447,3 +447,55 @@ Review of the specification
      - ``commit`` is low when an abort wins in that cycle.
      - ``mbist`` abort_drain, whose request cycle is drawn from E - MAX_RL - 5
        to E - 2.
+
+Review of the changed specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fixes of the specification review, and the memory interface that the top
+level copies into the shared buses, were reviewed once more in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SC1
+     - An abort arbitrated in E - 2 or E - 1 of a repair session: the unit
+       contracts did not stop the commit or the load of the committed value,
+       and the abort rules both kept and dropped the committed value on the
+       pins in E.
+     - High
+     - An abort keeps the committed value off the repair outputs and stops the
+       commit, in the contracts and in the specification. The controller
+       already dropped both, so only the documents changed.
+     - ``mbist`` abort_drain, whose request cycle is drawn from E - MAX_RL - 5
+       to E - 2, against the model's pins in every cycle.
+   * - SC2
+     - ``rst_n`` low only in P - 1 or E - 1: the contract let a repair load win
+       over the reset, which would show a pass value to a memory in
+       functional use, and the commit's fate under ``rst_n`` in E - 1 was not
+       stated.
+     - High
+     - ``rst_n`` wins over a load, and ``rst_n`` in E - 1 cancels the commit.
+       The port and the register file already did both, so only the documents
+       changed.
+     - ``mbist`` reset_mid and reset_drain place ``rst_n`` at random points;
+       neither aims at P - 1 or E - 1.
+   * - SC3
+     - The repair-output exception in E named only the value that the commit
+       writes, not the unchanged registers of a memory that the commit leaves
+       alone.
+     - Low
+     - Both are named.
+     - ``mbist`` spare_all_bad, which ends a memory unrepairable.
+   * - SC4
+     - A repair session with no read (``ALGO_LENGTH`` 1, ⇑(w0)) ends every
+       memory clean, reports pass, and clears a fused repair by the commit.
+     - Medium
+     - A repair session with no read among its elements is refused
+       (``CFG_ERROR`` bit 4).
+     - ``mbist`` cfg_refused; ``model`` configuration check.
