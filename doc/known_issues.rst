@@ -14,19 +14,23 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Layout of the large build at 256 chains
-     - Two runs of the stock flow with the configuration of
-       ``make pnr-large_256`` stop in the clock-tree stage,
-       at 50% and at 40% core utilization. The ports are timed from a 20 ps
-       minimum input delay against the propagated clock, whose insertion
-       delay is 200 to 370 ps on the small build's
-       tree at the slow corner, so the hold repair puts buffer strings behind
-       every ``chain_so`` and ``chan_in`` input and every reset load. It adds
-       6,872 hold buffers for 2,937 endpoints, and detailed placement then
-       fails on 111 of them (230 at 50%). The best figures, after placement
-       with an ideal clock, are +282.0 ps of setup slack and +18.7 ps of hold
-       slack. Input delays that include the clock latency of the chip's flops
-       would remove most of the buffer strings. The large build at full size
-       is synthesized and timed only (``make synth-large``).
+     - With the ports timed against the port clock, ``make pnr-large_256``
+       routes every net with no router violation and meets setup at both
+       corners (+152.4 ps at ``WC``, +318.2 ps at ``BC``) and hold at ``WC``
+       (+71.6 ps), but misses hold at ``BC`` by 23.7 ps on the output ports
+       (``prdata`` and ``chan_out`` among them). The port clock's 370 ps
+       maximum latency is the slow corner's insertion delay, and it is applied
+       at the fast corner too, where the block's own clock arrives after about
+       180 ps, so an output must be delayed by about 200 ps there. The hold
+       repair added 3,838 buffers after the clock tree and 911 after global
+       route. The run stopped at the target's three-hour limit in the flow's
+       final report step, so that step and ``syn/pnr_report.tcl`` were run by
+       hand on its result. This is one run with the new constraints. A port
+       latency taken per corner (``-reference_pin`` on a clock-tree leaf) or a
+       larger hold margin for this build would be the next try. Before the
+       port clock, two runs stopped in the clock-tree stage behind 6,872 hold
+       buffers. The large build at full size is synthesized and timed only
+       (``make synth-large``).
    * - Size of the large build
      - ``make synth-large`` maps the large build to 66,479 cells, above the
        plan's estimate of 30,000 to 40,000. The signature history and the

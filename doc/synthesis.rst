@@ -567,31 +567,34 @@ slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
      - Large build at 256 chains
    * - Standard cells, without fill and tap cells
      - 43,134
-     - not finished
+     - 47,259
    * - Cell area
      - 6,763.6 um\ :sup:`2`
-     -
+     - 8,318.9 um\ :sup:`2`
    * - Die area
      - 13,426.1 um\ :sup:`2`
-     -
+     - 20,147.5 um\ :sup:`2`
    * - Unrouted nets
      - 0
-     -
+     - 0
    * - Router DRC violations
      - 0
-     -
+     - 0
+   * - Hold buffers added by the repair
+     - (not counted in that run)
+     - 3,838 after the clock tree, 911 after global route
    * - Worst setup slack, slow corner (``WC``)
      - +203.7 ps
-     -
+     - +152.4 ps
    * - Worst setup slack, fast corner (``BC``)
      - +533.6 ps
-     -
+     - +318.2 ps
    * - Worst hold slack, slow corner (``WC``)
      - +87.6 ps
-     -
+     - +71.6 ps
    * - Worst hold slack, fast corner (``BC``)
      - +41.2 ps
-     -
+     - -23.7 ps (not met)
 
 The small build's figures come from ``make pnr-small`` on eight cores. The
 flow took 3,225 s, most of it in the detailed router, which needed 5
@@ -601,14 +604,23 @@ timing repair 3,776 buffers, most of them hold buffers behind the inputs. An
 earlier run on the RTL before this release's last changes gave the same
 picture (+213.6 ps setup at ``WC``, +38.0 ps hold at ``BC``).
 
-The large build at 256 chains does not finish. Its ports are timed from a 20
-ps minimum input delay against the propagated clock, whose insertion delay is
-200 to 370 ps on the small build's tree at the slow corner, so the hold repair
-after the clock tree adds strings of buffers behind every ``chain_so`` and
-``chan_in`` input and every load of ``rst_n``: 6,872 buffers for 2,937
-endpoints. Detailed placement then fails on 111 of them at 40% utilization,
-and on 230 at 50%. After placement, with an ideal clock, the design meets
-setup by +282.0 ps and hold by +18.7 ps. The known issues list the miss.
+The small build's column was measured at the constraints of release 1.0,
+before the port clock.
+
+The large build at 256 chains was laid out once with the port clock, on six
+cores of a machine shared with other runs. The detailed router needed about two
+hours and reached zero violations. ``make pnr-large_256`` stopped at its
+three-hour limit in the flow's final report step, so that step and
+``syn/pnr_report.tcl`` were run by hand on its result with the same flow
+configuration, and the column above comes from them. Every net is routed, with
+no router violation, and setup is met at both corners, but hold at ``BC`` misses
+by 23.7 ps on output ports such as ``prdata[31]`` and ``chan_out[3]``. There the
+block's own clock arrives after about 180 ps, while the port clock keeps its
+370 ps maximum latency, which was measured at the slow corner, so each output
+needs about 200 ps of delay at the fast corner and the repair left it about 24
+ps short after routing. Before the port clock, two runs of this build stopped
+in the clock-tree stage behind 6,872 hold buffers. The known issues list the
+miss.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

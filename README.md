@@ -128,14 +128,16 @@ All figures come from the make target named beside them, on the current tree.
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
-| Small build laid out at 533 MHz in ASAP7 | 43,134 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations; setup slack +203.7 ps (slow corner) and +533.6 ps (fast), hold slack +87.6 ps (slow) and +41.2 ps (fast) | `make pnr-small` (outside CI) |
-| Large build at 256 chains laid out at 533 MHz in ASAP7 | not finished: detailed placement fails after the hold repair of the clock-tree stage | `make pnr-large_256` (outside CI) |
+| Small build laid out at 533 MHz in ASAP7, at the constraints of release 1.0 (before the port clock) | 43,134 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations; setup slack +203.7 ps (slow corner) and +533.6 ps (fast), hold slack +87.6 ps (slow) and +41.2 ps (fast) | `make pnr-small` (outside CI) |
+| Large build at 256 chains laid out at 533 MHz in ASAP7, ports against the port clock | 47,259 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 4,749 hold buffers; setup slack +152.4 ps (slow corner) and +318.2 ps (fast), hold slack +71.6 ps (slow) and -23.7 ps (fast): hold not met at the fast corner | `make pnr-large_256` (outside CI; its final report step and `syn/pnr_report.tcl` were run by hand after the target's three-hour limit) |
 
 The small build is laid out whole. The large build, at 66,479 cells, is past
 the 40,000 cells at which a layout may run at reduced sizes, so `make pnr` takes
 it at 256 chains with its 16 channels, 64-bit PRPG, ring and MISR, 32 groups,
-history and one mask-table macro. That layout stops in the clock-tree stage and
-is listed in `doc/known_issues.rst`. `doc/synthesis.rst` gives the constraints,
+history and one mask-table macro. The ports are now timed against a virtual
+clock at the block's insertion delay (`doc/synthesis.rst`), and with it that
+layout routes cleanly and meets setup but misses hold at the fast corner by
+23.7 ps, as `doc/known_issues.rst` lists. `doc/synthesis.rst` gives the constraints,
 the worst paths and the layout, and `doc/coverage.rst` the demonstration CUT and
 its fault simulation.
 
@@ -232,3 +234,11 @@ run and pass. These were not met or not run:
 - the layout of the large build at 256 chains, which stops in the clock-tree
   stage (known issues), and any layout of the large build at full size;
 - gate-level simulation of the large build's netlist.
+
+Since release 1.0 every port is timed against a virtual clock at the block's
+own insertion delay. With those constraints `make synth` passes for both
+builds, and `make gate-test` passes on the small build's netlist and on the
+large build's netlist at 256 chains. `make pnr-large_256` routes every net with
+no router violation and meets setup at both corners, but misses hold at the fast
+corner by 23.7 ps (known issues). `make pnr-small` with them had not finished when these figures were written, so its figures above are those of release 1.0. The large build at full size
+is synthesized and timed only. The SRAM BIST engine is not part of release 1.0.
