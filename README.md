@@ -235,10 +235,12 @@ run and pass. These were not met or not run:
   stage (known issues), and any layout of the large build at full size;
 - gate-level simulation of the large build's netlist.
 
-Since release 1.0 every port is timed against a virtual clock at the block's
-own insertion delay. With those constraints `make synth` passes for both
-builds, and `make gate-test` passes on the small build's netlist and on the
-large build's netlist at 256 chains. `make pnr-large_256` routes every net with
-no router violation and meets setup at both corners, but misses hold at the fast
-corner by 23.7 ps (known issues). `make pnr-small` with them had not finished when these figures were written, so its figures above are those of release 1.0. The large build at full size
-is synthesized and timed only. The SRAM BIST engine is not part of release 1.0.
+Since release 1.0 every port is timed against a virtual clock at the block's own
+insertion delay. With those constraints `make synth` passes for both builds, and
+`make gate-test` passes on the small build's netlist and on the large build's
+netlist at 256 chains. `make pnr-large_256` routes every net with no router
+violation and meets setup at both corners, but misses hold at the fast corner by
+23.7 ps (known issues). `make pnr-small` with them had not finished when these
+figures were written, so its figures above are those of release 1.0. The large
+build at full size is synthesized and timed only. The SRAM BIST engine is not
+part of release 1.0.
