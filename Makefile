@@ -94,7 +94,7 @@ galois-check:
 
 # Verible formatting of the RTL
 format:
-	verible-verilog-format --inplace rtl/*.sv rtl/checkers/*.sv
+	verible-verilog-format --inplace rtl/*.sv rtl/checkers/*.sv rtl/mbist/*.sv rtl/mbist/checkers/*.sv
 
 clean:
 	rm -rf build
