@@ -200,7 +200,7 @@ are its open targets and weaknesses.
        netlists only.
      - Not yet measured.
    * - Size of the SoC build
-     - ``make synth-mbist_soc`` maps the SoC build to 31,710 cells and 4,570
+     - ``make synth-mbist_soc`` maps the SoC build to 31,756 cells and 4,572
        flops, above the plan's estimate of about 20,000 cells and 4,000 flops.
        Each analyzer keeps its own 64-bit first-set-bit search, and the fail
        log holds 16 entries of 97 bits in flops.

@@ -501,29 +501,32 @@ repair outputs, whose memories can sit across the die. The block has no RAM.
      - SoC build
      - Small build
    * - Standard cells
-     - 31,710
-     - 12,914
+     - 31,756
+     - 12,707
    * - Flops
-     - 4,570
-     - 2,197
+     - 4,572
+     - 2,199
    * - Worst setup slack, slow corner
-     - +235.6 ps
-     - +296.8 ps
+     - +121.3 ps
+     - +310.5 ps
    * - Worst setup slack between flops, slow corner
-     - +932.5 ps
-     - +1,192.0 ps
+     - +869.6 ps
+     - +1,133.3 ps
    * - Worst hold slack between flops, fast corner
      - +36.7 ps
      - +36.7 ps
 
 The worst paths start at a port: ``repair_rst_n`` and ``rst_n`` decide in the
 decision cycle whether an APB access is refused, and that decision reaches the
-write enables of the register file and the fail log's pop. Between flops the
+write enables of the register file and, through the pop, the fail log's head
+(depth 16 in the SoC build). Registering ``repair_rst_n`` before the refusal
+would take this path off the port, at the cost of one cycle in the rule that
+judges it. Between flops the
 worst path of the SoC build is the analyzer loop of the memory with 64-bit
 words (depth 16 to 19), and in the small build the 32-bit fail counter. Per
 unit, the SoC build's flops are 1,609 in the fail log, 772 in the register
 file, 1,103 in the four ports, 630 in the four analyzers, 225 in the sequencer
-and 164 in the controller. Synthesis took 269 s and timing 31 s for the SoC
+and 166 in the controller. Synthesis took 188 s and timing 32 s for the SoC
 build.
 
 Layout

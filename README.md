@@ -215,8 +215,8 @@ block, and it uses none of the LBIST block's units.
 | Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
 | Intra-word coupling at every bit distance of the 64-bit and 39-bit memories | state coupling missed with the solid background alone and detected with the bit-index backgrounds at every distance | `make mbist-top-test` (`intraword_coupling`) |
 | Retention faults with a pause pair | detected | `make mbist-top-test` (`retention`) |
-| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +235.6 ps (slow corner), +932.5 ps between flops; hold between flops +36.7 ps (fast corner); 31,710 cells, 4,570 flops | `make synth-mbist_soc` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +296.8 ps (slow corner); hold between flops +36.7 ps; 12,914 cells, 2,197 flops | `make synth-mbist_small` (outside CI) |
+| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +121.3 ps (slow corner), +869.6 ps between flops; hold between flops +36.7 ps (fast corner); 31,756 cells, 4,572 flops | `make synth-mbist_soc` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +310.5 ps (slow corner); hold between flops +36.7 ps; 12,707 cells, 2,199 flops | `make synth-mbist_small` (outside CI) |
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons; one more row left the table because its mutant does not build | `make mbist-mutants` |
 
 Coverage, formal proofs, layout and gate-level checks of this block have not
