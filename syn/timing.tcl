@@ -15,14 +15,24 @@ set path_file $::env(REPORTS_DIR)/${report_stem}_paths.rpt
 set worst_count 10
 set search_count 20000
 
-# Name the unit of a pin from its instance path
-proc unit_of { pin } {
-  set name [get_full_name $pin]
+# Name the unit of an instance path, or return the empty string outside a unit
+# A unit of a memory generate block takes the memory's index as a suffix.
+proc unit_of_name { name } {
   if { [regexp {^\\?(u_[a-z_]+)[./]} $name match unit] } {
     return $unit
   }
   if { [regexp {^\\?g_mem\[([0-9]+)\][./](u_[a-z_]+)[./]} $name match mem unit] } {
     return "${unit}_$mem"
+  }
+  return ""
+}
+
+# Name the unit of a pin from its instance path
+proc unit_of { pin } {
+  set name [get_full_name $pin]
+  set unit [unit_of_name $name]
+  if { $unit != "" } {
+    return $unit
   }
   if { [regexp {^[a-z_]+(\[[0-9]+\])?$} $name] } {
     return port
@@ -119,10 +129,9 @@ puts $out [format "macro_area_um2 %.1f" $macro_area]
 # Count the flops of each unit
 set unit_flops [dict create]
 foreach flop $flop_cells {
-  set unit top
-  regexp {^\\?(u_[a-z_]+)[./]} [get_full_name $flop] match unit
-  if { [regexp {^\\?g_mem\[([0-9]+)\][./](u_[a-z_]+)[./]} [get_full_name $flop] match mem name] } {
-    set unit "${name}_$mem"
+  set unit [unit_of_name [get_full_name $flop]]
+  if { $unit == "" } {
+    set unit top
   }
   dict incr unit_flops $unit
 }
@@ -138,7 +147,6 @@ puts $out [format "setup_tns_WC_ps %.1f" [sta::total_negative_slack -corner WC -
 puts $out [format "setup_failing_endpoints_WC %d" [llength [find_timing_paths -path_delay max \
   -corner WC -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]]]
 
-# Hold at the fast corner
 # Hold at the fast corner
 # The ports are timed against the chip clock's arrival at the far flops, 200 ps
 # to 370 ps late, while the netlist's clock is still ideal at zero. Hold at a
@@ -250,7 +258,8 @@ if { $::env(DESIGN_NAME) == "rlb_top" } {
   focus_row $out "hold at $table_kind inputs" min BC -to [concat $macro_controls $write_data]
   focus_row $out "hold from $table_kind outputs" min BC -from $read_data
 } else {
-  # Time the paths into each unit of the SRAM BIST block
+  # Time the paths into each unit of the SRAM BIST block, which has no macro
+  set expected_macros 0
   puts $out "\nfocus paths, setup at the slow corner, hold at the fast corner"
   puts $out [format "%-40s %9s %6s %s" path slack depth "start -> end (worst bit)"]
   set missing_paths 0
@@ -306,9 +315,6 @@ if { $::env(DESIGN_NAME) == "rlb_top" } {
 puts "rlb: wrote $report_file and $path_file"
 
 # Fail on a wrong macro count or a missing path group, which would otherwise read as a pass
-if { $::env(DESIGN_NAME) != "rlb_top" } {
-  set expected_macros 0
-}
 if { [llength $macros] != $expected_macros || $missing_paths > 0 } {
   puts "rlb: [llength $macros] macros for $expected_macros expected and $missing_paths path groups with no path"
   exit 1
