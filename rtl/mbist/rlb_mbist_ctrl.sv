@@ -182,21 +182,28 @@ module rlb_mbist_ctrl
   assign log.clear = start_win;
 
   // Check the shadow configuration
+  logic [ALGO_ENTRIES-1:0] element_used;
+  logic [ALGO_ENTRIES-1:0] element_pause;
+  logic [ALGO_ENTRIES-1:0] element_reads;
   logic [ALGO_ENTRIES-1:0] pause_used;
   logic [ALGO_ENTRIES-1:0] read_used;
   logic [CFG_ERROR_WIDTH-1:0] causes;
 
   always_comb begin
     for (int e = 0; e < ALGO_ENTRIES; e++) begin
-      pause_used[e] = cfg.algorithm[e].pause && (ALGO_LENGTH_WIDTH'(e) < cfg.cfg.algo_length);
-      read_used[e]  = 1'b0;
+      element_used[e]  = ALGO_LENGTH_WIDTH'(e) < cfg.cfg.algo_length;
+      element_pause[e] = cfg.algorithm[e].pause;
+      element_reads[e] = 1'b0;
       for (int k = 0; k < MAX_OPS; k++) begin
-        if (k <= int'(cfg.algorithm[e].nops) && !cfg.algorithm[e].write[k]) read_used[e] = 1'b1;
+        if (k <= int'(cfg.algorithm[e].nops) && !cfg.algorithm[e].write[k]) begin
+          element_reads[e] = 1'b1;
+        end
       end
-      read_used[e] = read_used[e] && !cfg.algorithm[e].pause &&
-          (ALGO_LENGTH_WIDTH'(e) < cfg.cfg.algo_length);
     end
   end
+
+  assign pause_used = element_used & element_pause;
+  assign read_used  = element_used & element_reads & ~element_pause;
 
   always_comb begin
     causes = '0;
