@@ -65,5 +65,12 @@ export CORE_UTILIZATION = $(or $(RLB_UTILIZATION_$(RLB_BUILD)),50)
 export PLACE_DENSITY = 0.60
 
 # Repair hold with a margin for the difference between the estimated and the
-# routed clock tree
-export HOLD_SLACK_MARGIN = 20
+# routed design
+# The output ports are timed against the port clock's fixed latency, so an
+# earlier clock at a launching flop after routing costs their hold slack in
+# full, where a path between flops sees both ends move. make pnr-large_256
+# with a margin of 20 ps repaired every output to +20 ps on the global
+# route's parasitics and ended at -23.7 ps at the fast corner once routed.
+# Of its flop inputs, 140 had less than 50 ps of hold slack and 5,267 less
+# than 55 ps, so 50 ps covers the ports for a small cost.
+export HOLD_SLACK_MARGIN = 50

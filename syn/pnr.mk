@@ -1,9 +1,12 @@
-# Layout of the small build and the large build at 256 chains, outside CI
+# Layout of the small build, the large build at 256 chains and the small SRAM BIST build, outside CI
 
 PNR_DIR := build/pnr
-PNR_BUILDS := small large_256
+PNR_BUILDS := small large_256 mbist_small
 PNR_VARIANT := pnr
 PNR_CORES ?= $(shell nproc)
+# Wall-clock limit of the flow in seconds: the large build at 256 chains took
+# three hours on six cores of a loaded machine
+PNR_TIMEOUT ?= 21600
 PNR_FLOW = $(FLOW_CALL) WORK_HOME=$(CURDIR)/$(PNR_DIR) FLOW_VARIANT=$(PNR_VARIANT) \
   NUM_CORES=$(PNR_CORES)
 
@@ -17,7 +20,7 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	@rm -rf $(foreach stage,results logs reports objects,$(PNR_DIR)/$(stage)/asap7/rlb_$*/$(PNR_VARIANT))
 	@mkdir -p $(PNR_DIR)
 	@start=$$(date +%s); \
-	if ! timeout 10800 $(PNR_FLOW) finish >$(PNR_DIR)/$*.log 2>&1; then \
+	if ! timeout $(PNR_TIMEOUT) $(PNR_FLOW) finish >$(PNR_DIR)/$*.log 2>&1; then \
 	  tail -n 20 $(PNR_DIR)/$*.log; echo "[pnr] FAIL $* in the flow"; exit 1; \
 	fi; \
 	echo "[pnr] $* flow took $$(($$(date +%s) - start)) s"
