@@ -66,11 +66,8 @@ export PLACE_DENSITY = 0.60
 
 # Repair hold with a margin for the difference between the estimated and the
 # routed design
-# The output ports are timed against the port clock's fixed latency, so an
-# earlier clock at a launching flop after routing costs their hold slack in
-# full, where a path between flops sees both ends move. make pnr-large_256
-# with a margin of 20 ps repaired every output to +20 ps on the global
-# route's parasitics and ended at -23.7 ps at the fast corner once routed.
-# Of its flop inputs, 140 had less than 50 ps of hold slack and 5,267 less
-# than 55 ps, so 50 ps covers the ports for a small cost.
-export HOLD_SLACK_MARGIN = 50
+# When the ports were timed against a fixed clock latency, the routed clock
+# tree cost the large build's outputs up to 44 ps of the global route's
+# estimate. The ports now move with the block's own tree, and 30 ps keeps ten
+# ps above the margin that met hold in release 1.0's small layout.
+export HOLD_SLACK_MARGIN = 30

@@ -15,51 +15,67 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set near_max [expr {0.40 * $clk_period}]
 set far_max [expr {0.60 * $clk_period}]
 
-# Clock of the chip's flops at the far end of every port
+# Clock arrival at the chip's flops
 # The flops that drive and receive the block's ports sit on the same clock
-# tree as the block, so every port is timed against a virtual clock of the
-# same period whose source latency stands for their clock arrival. The
-# latency is the block's own insertion delay, 200 ps to 370 ps at the slow
-# corner, as the clock-tree report of make pnr-small measured it before the
-# ports were timed this way. Timing the ports from
-# the ideal edge instead would ask the hold repair to cover the whole
-# insertion delay behind every input. The latency must be a source latency,
-# because a virtual clock's network latency is dropped once the clock tree is
-# built.
-set port_clk_min_latency 200
-set port_clk_max_latency 370
-create_clock -name port_clk -period $clk_period
-set_clock_latency -source -min $port_clk_min_latency [get_clocks port_clk]
-set_clock_latency -source -max $port_clk_max_latency [get_clocks port_clk]
+# tree as the block, so every port delay is taken from the clock arrival at
+# one of the block's own register clock pins, which the propagated clock gives
+# at each corner. A fixed latency can't serve both corners: the slow corner's
+# figure held the fast corner's outputs about 180 ps past the block's own
+# clock. The far-end flops can sit anywhere in the tree, so the tree's skew is
+# added to each delay on the side that makes its check harder. The skew was
+# 51.6 ps at the slow corner and 36.6 ps at the fast corner in the routed
+# large build at 256 chains, and 30.8 ps and 24.1 ps in the small build after
+# global route.
+set reference_pin [get_pins {u_session_ctrl.done$*/CLK}]
+if {[llength $reference_pin] != 1} {
+  error "rlb: no single clock pin for the port reference"
+}
+set tree_skew 60
 
 # Minimum delays
 # An input's earliest change is the driving flop's clock-to-output time at
-# the fast corner, with no credit taken for the wire. An output must also
-# hold past the receiving flop's hold time plus the insertion delay of the
-# CUT's clock gates, whose clocks can arrive that much after the block's.
+# the fast corner, with no credit taken for the wire. An output must hold past
+# the receiving flop's hold time, and for ports into the CUT also past the
+# insertion delay of its clock gates, whose clocks can arrive that much after
+# the block's. A hold time is a negative minimum output delay.
 set input_min 20
-set near_output_min 10
-set far_output_min 30
+set near_output_hold 10
+set far_output_hold 30
 
 # Inputs from the TAP bridge, the safety manager and the reset synchronizer
 set near_inputs [get_ports {paddr* psel penable pwrite pwdata* pstrb* pprot* sm_start sm_abort rst_n}]
-set_input_delay -max $near_max -clock port_clk $near_inputs
-set_input_delay -min $input_min -clock port_clk $near_inputs
 
 # Inputs from the CUT's chain ends and the pads
 set far_inputs [get_ports {chain_so* chan_in*}]
-set_input_delay -max $far_max -clock port_clk $far_inputs
-set_input_delay -min $input_min -clock port_clk $far_inputs
+
+foreach {ports max_delay} [list $near_inputs $near_max $far_inputs $far_max] {
+  set_input_delay -max [expr {$max_delay + $tree_skew}] -clock clk -reference_pin $reference_pin $ports
+  set_input_delay -min [expr {$input_min - $tree_skew}] -clock clk -reference_pin $reference_pin $ports
+}
 
 # Outputs to the TAP bridge and the safety manager
 set near_outputs [get_ports {prdata* pready pslverr done pass fail irq}]
-set_output_delay -max $near_max -clock port_clk $near_outputs
-set_output_delay -min $near_output_min -clock port_clk $near_outputs
 
-# Outputs to the CUT's chain heads, scan enables, clock gates, test muxes and pads
-set far_outputs [get_ports {chain_si* scan_en* cut_clk_en* bist_active chan_out*}]
-set_output_delay -max $far_max -clock port_clk $far_outputs
-set_output_delay -min $far_output_min -clock port_clk $far_outputs
+# Outputs to the CUT's chain heads, scan enables, test muxes and pads
+set far_outputs [get_ports {chain_si* scan_en* bist_active chan_out*}]
+
+foreach {ports max_delay hold} [list $near_outputs $near_max $near_output_hold \
+  $far_outputs $far_max $far_output_hold] {
+  set_output_delay -max [expr {$max_delay + $tree_skew}] -clock clk -reference_pin $reference_pin $ports
+  set_output_delay -min [expr {-$hold - $tree_skew}] -clock clk -reference_pin $reference_pin $ports
+}
+
+# Outputs to the CUT's clock gates
+# A clock gate sits near the root of the CUT's tree and can see the edge up to
+# the whole insertion delay before the leaves, so its setup takes the tree's
+# insertion delay in place of the skew. The insertion delay was 356.3 ps at
+# the slow corner in the routed large build at 256 chains.
+set tree_insertion 360
+set gate_outputs [get_ports {cut_clk_en*}]
+set_output_delay -max [expr {$far_max + $tree_insertion}] -clock clk -reference_pin $reference_pin \
+  $gate_outputs
+set_output_delay -min [expr {-$far_output_hold - $tree_skew}] -clock clk -reference_pin $reference_pin \
+  $gate_outputs
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

@@ -148,11 +148,9 @@ puts $out [format "setup_failing_endpoints_WC %d" [llength [find_timing_paths -p
   -corner WC -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]]]
 
 # Hold at the fast corner
-# The ports are timed against the chip clock's arrival at the far flops, 200 ps
-# to 370 ps late, while the netlist's clock is still ideal at zero. Hold at a
-# port therefore reads short by that insertion delay until the clock tree is
-# built and the hold repair has run, so only hold between the block's own flops
-# is judged here, and make pnr judges every path.
+# Hold at a port includes the skew allowance of the constraints, which the
+# layout's hold repair covers once the clock tree is built, so only hold
+# between the block's own flops is judged here, and make pnr judges every path.
 puts "rlb: hold at the fast corner"
 puts $out [format "hold_wns_BC_ps %.1f" [sta::worst_slack -corner BC -min]]
 set internal_hold [find_timing_paths -path_delay min -corner BC -from [all_registers] \
