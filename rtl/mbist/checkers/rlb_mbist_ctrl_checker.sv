@@ -120,9 +120,16 @@ module rlb_mbist_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       start_win ##1 !abort_win [* START_TO_BEGIN - 2] |=> bist_active ^ done);
 
+  // An abort arbitrated in R + 2 or R + 3 keeps bist_active and done low through its drain
+  // Write the two cases apart, because Verilator 5.052 matched only the longer delay of
+  // a ##[1:2] antecedent.
   a_aborted_start_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_win ##1 abort_win |=> !bist_active && !done);
+      start_win ##1 abort_win |=> (!bist_active && !done) [* MAX_RL + 2]);
+
+  a_late_abort_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_win ##2 abort_win |=> (!bist_active && !done) [* MAX_RL + 2]);
 
   // Abort drain
   a_flush_is_abort :
@@ -157,7 +164,8 @@ module rlb_mbist_ctrl_checker
       !busy |-> test_en == '0 && active == '0 && analyze == '0 && !seq_start);
 
   // A pass loads the repair outputs in test mode, and the end of a repair session loads
-  // the committed value as test mode ends
+  // the committed value as test mode ends. The load is the port interface's, which an
+  // abort that wins in E - 1 holds low while the controller's own flop stays high.
   a_load_within_test_en :
   assert property (@(posedge clk) disable iff (!rst_n) (load_repair & ~test_en) == '0 || commit);
 
@@ -261,7 +269,7 @@ bind rlb_mbist_ctrl rlb_mbist_ctrl_checker #(
     .round(round_q),
     .test_en(test_en_q),
     .active(active_q),
-    .load_repair(load_repair_q),
+    .load_repair(ports.load_repair),
     .bira_clear(bira_clear_q),
     .analyze(analyze_q),
     .flush(flush_q),
