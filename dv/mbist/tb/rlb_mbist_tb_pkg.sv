@@ -83,6 +83,9 @@ package rlb_mbist_tb_pkg;
     bit sm_missed;
     bit pops_seen;
     bit analysis;
+    bit mirror_repair;
+    bit pop_replay;
+    int popped;
   endclass
   // verilator lint_on DECLFILENAME
 
@@ -160,6 +163,24 @@ package rlb_mbist_tb_pkg;
     bit seen_done;
     longint observed_begin = -1;
     longint observed_done = -1;
+
+    // Start whose prediction waits for the arbitration cycle, after the last cycle of the
+    // session before it
+    longint chain_r = -1;
+    bit chain_from_sm;
+    longint chain_abort_q = -1;
+    bit chain_pop_replay;
+    session_rec chained;
+
+    // Fail log replayed cycle by cycle for a session with pops
+    bit [31:0] replay_log[$][4];
+    longint replay_visible[$];
+    int replay_mem[$];
+    bit [31:0] replay_words[$][4];
+    int replay_next;
+    bit [31:0] replay_dropped;
+    bit replay_pop_pending;
+    bit replay_drop_now;
 
     // Pass timing collected from the model
     longint pass_first[$];
@@ -382,14 +403,22 @@ package rlb_mbist_tb_pkg;
         ADDR_BACKGROUND: return background;
         ADDR_PAUSE_CYCLES: return pause_cycles;
         ADDR_LOG_COUNT: begin
+          if (live(d) && sess.pop_replay) return 32'(replay_log.size());
           if (live(d)) begin
             if (sess.pops_seen) mask = 0;
             return 32'(mbm_log_count_at(d));
           end
           return 32'(log_words.size());
         end
-        ADDR_LOG_DROPPED: return live(d) ? 32'(mbm_log_dropped_at(d)) : held_dropped;
+        ADDR_LOG_DROPPED: begin
+          if (live(d) && sess.pop_replay) return replay_dropped;
+          return live(d) ? 32'(mbm_log_dropped_at(d)) : held_dropped;
+        end
         ADDR_LOG_HEAD0, ADDR_LOG_HEAD1, ADDR_LOG_MASK_LO, ADDR_LOG_MASK_HI: begin
+          if (live(d) && sess.pop_replay) begin
+            if (replay_log.size() == 0) return 0;
+            return replay_log[0][head_index(addr)];
+          end
           if (live(d)) begin
             int h0;
             int h1;
@@ -450,7 +479,8 @@ package rlb_mbist_tb_pkg;
         ADDR_PAUSE_CYCLES: pause_cycles = merge(pause_cycles, t.data, t.strb, '1);
         ADDR_LOG_POP: begin
           if (t.strb[0] && t.data[0]) begin
-            if (live(d)) sess.pops_seen = 1;
+            if (live(d) && sess.pop_replay) replay_pop_pending = 1;
+            else if (live(d)) sess.pops_seen = 1;
             else if (log_words.size() > 0) void'(log_words.pop_front());
           end
         end
@@ -532,7 +562,8 @@ package rlb_mbist_tb_pkg;
 
     // Arbitrate the requests of the previous cycle
     function void arbitrate(longint c);
-      bit abort_acts = (pend_apb_abort || pend_sm_abort) && busy(c);
+      bit draining = sess != null && sess.aborted && sess.abort_q >= 0 && c > sess.abort_q + 1;
+      bit abort_acts = (pend_apb_abort || pend_sm_abort) && busy(c) && !draining;
       bit any_start = pend_apb_start || pend_sm_start;
       if (abort_acts && sess.abort_q != c - 1) begin
         error($sformatf("abort of cycle %0d acts but the session was predicted with abort %0d",
@@ -557,6 +588,68 @@ package rlb_mbist_tb_pkg;
       pending = null;
       sess.started = 1;
       sessions_run++;
+      if (sess.pop_replay) replay_load();
+    endfunction
+
+    // Take the model's fail events in the order in which they become visible
+    function void replay_load();
+      longint read_cycle;
+      int m;
+      longint mask;
+      int row;
+      int col;
+      int tags;
+      int logged;
+      replay_log.delete();
+      replay_visible.delete();
+      replay_mem.delete();
+      replay_words.delete();
+      replay_next = 0;
+      replay_dropped = 0;
+      replay_pop_pending = 0;
+      for (int i = 0; i < mbm_event_count(); i++) begin
+        longint visible;
+        int place;
+        void'(mbm_event(i, read_cycle, m, mask, row, col, tags, logged));
+        visible = read_cycle + longint'(build.rl[m]) + 3;
+        place = replay_visible.size();
+        while (place > 0 && (replay_visible[place-1] > visible ||
+                             (replay_visible[place-1] == visible && replay_mem[place-1] > m))) begin
+          place--;
+        end
+        replay_visible.insert(place, visible);
+        replay_mem.insert(place, m);
+        replay_words.insert(place, '{32'(tags) | 32'h8000_0000, 32'(row) | (32'(col) << 16),
+                                     mask[31:0], mask[63:32]});
+      end
+    endfunction
+
+    // Log as it shows in cycle c: the head leaves for a pop of cycle c - 1, and the
+    // lowest-numbered event that shows in c is taken when the log was not full in c - 1
+    function void replay_step(longint c);
+      bit taken = 0;
+      bit was_full = replay_log.size() >= rlb_mbist_pkg::LOG_ENTRIES;
+      bit was_empty = replay_log.size() == 0;
+      replay_drop_now = 0;
+      if (sess == null || !sess.pop_replay || !sess.started || sess.ended) begin
+        replay_pop_pending = 0;
+        return;
+      end
+      if (replay_pop_pending && !was_empty) begin
+        void'(replay_log.pop_front());
+        sess.popped++;
+      end
+      replay_pop_pending = 0;
+      while (replay_next < replay_visible.size() && replay_visible[replay_next] <= c) begin
+        if (replay_visible[replay_next] == c && !taken && !was_full) begin
+          replay_log.push_back(replay_words[replay_next]);
+          taken = 1;
+        end else begin
+          replay_dropped++;
+          replay_drop_now = 1;
+        end
+        replay_next++;
+      end
     endfunction
 
     // Take the results of a session in the cycle in which they show
@@ -579,6 +672,10 @@ package rlb_mbist_tb_pkg;
       for (int i = 0; i < mbm_log_count(); i++) begin
         void'(mbm_log_entry(i, h0, h1, lo, hi));
         log_words.push_back('{h0, h1, lo, hi});
+      end
+      if (sess.pop_replay) begin
+        held_dropped = replay_dropped;
+        log_words = replay_log;
       end
       sess.ended = 1;
     endfunction
@@ -622,7 +719,7 @@ package rlb_mbist_tb_pkg;
                          io_en, io_index[0], io_index[1]) != 0) begin
             fail($sformatf("model has no expectation for %s", where));
           end
-          use_mirror = sess.repair_reset_seen && test_en == 0;
+          use_mirror = (sess.repair_reset_seen || sess.mirror_repair) && test_en == 0;
         end else begin
           {test_en, ce, we, addr, wdata} = 0;
           use_mirror = 1;
@@ -722,6 +819,7 @@ package rlb_mbist_tb_pkg;
       irq_unknown_prev = irq_unknown;
       if (in_window(c) && c >= sess.r + 2) begin
         events = 6'(mbm_irq_events(c));
+        if (sess.pop_replay) events[5] = replay_drop_now;
       end
       if (start_ignored_at.exists(c)) events[IRQ_START_IGNORED] = 1;
       irq_status = (irq_status & ~irq_clear_pending) | events;
@@ -733,9 +831,9 @@ package rlb_mbist_tb_pkg;
     function void update_repair(longint c);
       for (int m = 0; m < 8; m++) repair_prev[m] = repair_reg[m];
       // Commit at the end of cycle E - 2, because the repair outputs already show the committed
-      // values in cycle E
+      // values in cycle E, unless rst_n in E - 1 cancels the commit
       if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c + 2 == sess.e &&
-          !sess.aborted && sess.cfg_error == 0) begin
+          !sess.aborted && sess.cfg_error == 0 && !reset_at.exists(c + 1)) begin
         commit_repair();
       end
       if (repair_write_pending) begin
@@ -792,13 +890,27 @@ package rlb_mbist_tb_pkg;
       end
 
       // Results, interrupts and pins of this cycle
+      replay_step(c);
       update_irq(c);
-      arbitrate(c);
-      if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c == sess.e) begin
-        capture_results(c);
+      if (chain_r >= 0 && c == chain_r + 1) begin
+        // Check the last cycle of the session before the model predicts the chained start
+        if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c == sess.e) begin
+          capture_results(c);
+        end
+        check_pins(c);
+        check_top(c);
+        chained = predict(chain_r, chain_from_sm, chain_abort_q);
+        chained.pop_replay = chain_pop_replay;
+        chain_r = -1;
+        arbitrate(c);
+      end else begin
+        arbitrate(c);
+        if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c == sess.e) begin
+          capture_results(c);
+        end
+        check_pins(c);
+        check_top(c);
       end
-      check_pins(c);
-      check_top(c);
 
       // Drive this cycle's inputs
       apb_stage(c);

@@ -91,6 +91,19 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
       "intraword_coupling": test_intraword_coupling();
       "retention": test_retention();
       "random": test_random();
+      "abort_meet": test_abort_meet();
+      "abort_repair_reset": test_abort_repair_reset(0, 5);
+      "abort_end_repair_reset": test_abort_repair_reset(6, 6);
+      "start_chain": test_start_chain();
+      "staging_meet": test_staging_meet();
+      "log_pop": test_log_pop();
+      "irq_meet": test_irq_meet();
+      "retest_failed": test_retest_failed();
+      "log_meet": test_log_meet();
+      "reset_meet": test_reset_meet();
+      "long_element": test_long_element();
+      "reset_commit": test_reset_commit();
+      "abort_last_cycle": test_abort_last_cycle();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -201,9 +214,9 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     end
 
     // Check the log identity on what the block reported
-    if (s.cut_at < 0 && longint'(logged) + longint'(dropped) != fail_sum) begin
-      error($sformatf("log identity: %0d logged + %0d dropped, MEM_FAILS sum %0d", logged,
-                      dropped, fail_sum));
+    if (s.cut_at < 0 && longint'(logged) + longint'(s.popped) + longint'(dropped) != fail_sum) begin
+      error($sformatf("log identity: %0d logged + %0d popped + %0d dropped, MEM_FAILS sum %0d",
+                      logged, s.popped, dropped, fail_sum));
     end
     if (s.cut_at < 0) begin
       for (int m = 0; m < build.num_mems; m++) begin
@@ -1016,5 +1029,683 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
         run_session(1'($urandom));
       end
     end
+  endtask
+
+  // Requests that meet
+
+  // Load a short March test that reads early in the pass: up(w0,r0,w1,r1); down(r1,w0,r0)
+  task short_algo();
+    program_algo('{32'h00B1_000C, 32'h0006_000A});
+  endtask
+
+  // Slots of one pass of the short test over the memories given
+  function longint short_slots(bit [7:0] mems, int backgrounds);
+    longint words = 0;
+    for (int m = 0; m < build.num_mems; m++) begin
+      if (mems[m] && build.rows[m] * build.col_mux[m] > words) begin
+        words = longint'(build.rows[m] * build.col_mux[m]);
+      end
+    end
+    return longint'(backgrounds) * 7 * words;
+  endfunction
+
+  // Put stuck cells in the first rows, so that fails come early in a pass
+  function void early_faults(int cells);
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int n = 0; n < cells; n++) begin
+        stuck(m, n % build.rows[m], random_col(m), random_bit(m), n % 2);
+      end
+    end
+  endfunction
+
+  function void request_start(bit from_sm, longint r);
+    if (from_sm) sm_start_at[r] = 1;
+    else void'(post(ADDR_CTRL, 1, 32'h1, r));
+  endfunction
+
+  function void request_abort(bit from_sm, longint q);
+    if (from_sm) sm_abort_at[q] = 1;
+    else void'(post(ADDR_CTRL, 1, 32'h2, q));
+  endfunction
+
+  // Request a start in cycle r whose prediction waits for its arbitration cycle
+  function void chain_start(bit from_sm, longint r, longint abort_q = -1, bit apb_too = 0);
+    chain_r = r;
+    chain_from_sm = from_sm;
+    chain_abort_q = abort_q;
+    chain_pop_replay = 0;
+    if (from_sm) sm_start_at[r] = 1;
+    if (!from_sm || apb_too) void'(post(ADDR_CTRL, 1, 32'h1, r));
+  endfunction
+
+  task wait_chained(longint r, output session_rec s);
+    wait_until(r + 2);
+    if (chained == null || chained.r != r) fail($sformatf("no chained start predicted for %0d", r));
+    s = chained;
+  endtask
+
+  // Fuse data for every implemented repair slot
+  task load_repair();
+    for (int m = 0; m < build.num_mems; m++) begin
+      write(ADDR_REPAIR + 16'(16 * m), 32'h8000_0001);
+      write(ADDR_REPAIR + 16'(16 * m + 4), 32'h8000_0002);
+      write(ADDR_REPAIR + 16'(16 * m + 8), 32'h0000_8382);
+    end
+  endtask
+
+  // Two aborts close together: only the first acts, the later one does nothing
+  task test_abort_meet();
+    int rl = build.max_rl;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    early_faults(4);
+    for (int meet = 0; meet < 7; meet++) begin
+      session_rec s;
+      session_rec next;
+      longint r;
+      longint q;
+      bit first_sm = meet % 2 == 1;
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      q = r + 6 + longint'($urandom_range(40, 4));
+      s = predict(r, 1, q);
+      sm_start_at[r] = 1;
+      case (meet)
+        0, 1: begin
+          note($sformatf("%s abort in Q, the other one in Q + 1", first_sm ? "sm" : "APB"));
+          request_abort(first_sm, q);
+          request_abort(!first_sm, q + 1);
+        end
+        2, 3: begin
+          note($sformatf("%s abort in Q, the other one arbitrated in the last drain cycle",
+                         first_sm ? "sm" : "APB"));
+          request_abort(first_sm, q);
+          request_abort(!first_sm, q + 1 + longint'(rl));
+        end
+        4: begin
+          note("APB abort and sm_abort in the same cycle");
+          request_abort(0, q);
+          request_abort(1, q);
+        end
+        5: begin
+          note("sm_abort held for four cycles, APB abort arbitrated in Q + 3");
+          for (int n = 0; n < 4; n++) sm_abort_at[q+longint'(n)] = 1;
+          request_abort(0, q + 2);
+        end
+        default: begin
+          // The sm_start in the drain finds the block busy, so it sets SM_MISSED. The abort
+          // and start arbitrated in Q + 3 + MAX_RL find it idle, so the start is served.
+          note("sm_start in the drain, then an abort and a start in the first idle cycle");
+          sm_abort_at[q] = 1;
+          sm_start_at[q+1] = 1;
+          request_abort(0, q + 2 + longint'(rl));
+          chain_start(1, q + 2 + longint'(rl));
+        end
+      endcase
+      if (meet < 6) begin
+        wait_until(s.e + 2);
+        if (!s.aborted) error("the model did not take the first abort");
+        readback(s);
+      end else begin
+        wait_chained(q + 2 + longint'(rl), next);
+        if (!s.aborted) error("the model did not take the first abort");
+        if (s.e != q + 3 + longint'(rl)) error($sformatf("abort ends in %0d, expected %0d", s.e,
+                                                         q + 3 + longint'(rl)));
+        wait_until(next.e + 2);
+        readback(next);
+      end
+    end
+    note("restart after the meets");
+    run_session(0);
+  endtask
+
+  // repair_rst_n during an abort's drain, with memories in and out of test mode
+  task test_abort_repair_reset(int first, int last);
+    int rl = build.max_rl;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    for (int m = 0; m < build.num_mems; m++) stuck(m, 1, 0, 0, 1);
+    for (int variant = first; variant <= last; variant++) begin
+      session_rec s;
+      session_rec reference;
+      longint r;
+      longint q;
+      bit [7:0] select = 8'(all_mems());
+      bit repair_mode = 0;
+      bit serial = 0;
+      load_repair();
+      if (variant == 2 && build.num_mems > 1) select = 8'h1;
+      if (variant == 4 || variant == 6) repair_mode = 1;
+      if (variant == 5 && build.num_mems > 1) serial = 1;
+      configure(session_word(select, repair_mode, serial, 0, 2), 32'h1);
+      if (variant == 6) begin
+        note("reference repair session for the timeline of an abort in E - 1");
+        start(0, reference);
+        wait_until(reference.e + 2);
+        readback(reference);
+      end
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      q = r + 6 + longint'($urandom_range(30, 4));
+      case (variant)
+        2: if (build.num_mems == 1) q = r + 1;
+        3: q = r + 2;
+        4: q = r + 4 + short_slots(select, 1) + longint'(rl) + 7 + 10;
+        5: if (serial) q = r + 4 + short_slots(8'h1, 1) + longint'(rl) + 7 + 10;
+        6: q = r + (reference.e - reference.r) - 2;
+        default: ;
+      endcase
+      s = predict(r, 0, q);
+      request_start(0, r);
+      sm_abort_at[q] = 1;
+      case (variant)
+        0: begin
+          note("repair_rst_n in Q + 2, every memory in test mode");
+          repair_reset_pulse(q + 2, 1);
+        end
+        1: begin
+          note("repair_rst_n across the end of the drain, repair register reads in and after it");
+          repair_reset_pulse(q + 1 + longint'(rl), 3);
+          void'(post(ADDR_REPAIR, 0, 0, q + 2 + longint'(rl)));
+          void'(post(ADDR_REPAIR + 16'h8, 0, 0, q + 5 + longint'(rl)));
+        end
+        2: begin
+          note((build.num_mems > 1) ? "repair_rst_n in the drain, unselected memories idle" :
+                   "repair_rst_n in the drain of an abort that comes before test mode");
+          repair_reset_pulse(q + 2, 1);
+        end
+        3: begin
+          note("repair_rst_n in the drain of an abort arbitrated in R + 3");
+          repair_reset_pulse(q + 2, 2);
+        end
+        4: begin
+          note("repair_rst_n in the drain of an abort in the retest pass");
+          repair_reset_pulse(q + 2, rl);
+        end
+        5: begin
+          note(serial ? "repair_rst_n in the drain of the second serial pass" :
+                   "repair_rst_n in the abort's request cycle and through the drain");
+          repair_reset_pulse(serial ? q + 1 : q, serial ? 2 : rl + 3);
+        end
+        default: begin
+          note("abort arbitrated in E - 1 of a repair session, repair_rst_n in E - 1 and E");
+          repair_reset_pulse(q + 1, 2);
+        end
+      endcase
+      wait_until(s.e + 2);
+      if (!s.aborted) error("the model did not take the abort");
+      readback(s);
+    end
+    note("restart with the fuse data loaded again");
+    load_repair();
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    run_session(1);
+  endtask
+
+  // Starts in the last busy cycle and in the first cycle after a session, and while busy
+  task test_start_chain();
+    session_rec s;
+    session_rec next;
+    longint r;
+    longint q;
+    int rl = build.max_rl;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    early_faults(1);
+
+    note("APB start arbitrated in E - 1 is ignored, sm_start arbitrated in E is served");
+    start(0, s);
+    wait_until(s.e - 12);
+    void'(post(ADDR_CTRL, 1, 32'h1, s.e - 2));
+    chain_start(1, s.e - 1);
+    wait_chained(s.e - 1, next);
+    s = next;
+
+    note("sm_start while busy is ignored, APB start arbitrated in E is served");
+    sm_start_at[s.r+3] = 1;
+    wait_until(s.e - 12);
+    chain_start(0, s.e - 1);
+
+    // Raise sm_start in R + 1 of the chained APB start, so that it meets the first busy cycle
+    sm_start_at[s.e] = 1;
+    wait_chained(s.e - 1, next);
+    s = next;
+
+    note("APB start and sm_start together in E - 1, sm_start wins");
+    wait_until(s.e - 12);
+    q = s.e + 20 + longint'($urandom_range(30));
+    chain_start(1, s.e - 1, q, 1);
+    wait_chained(s.e - 1, next);
+    s = next;
+
+    note("abort, APB start in the drain, sm_start arbitrated in the first idle cycle");
+    sm_abort_at[q] = 1;
+    void'(post(ADDR_CTRL, 1, 32'h1, q + 1));
+    chain_start(1, q + 2 + longint'(rl));
+    void'(post(ADDR_STATUS, 0, 0, q + 3 + longint'(rl)));
+    wait_chained(q + 2 + longint'(rl), next);
+    if (!s.aborted || s.e != q + 3 + longint'(rl)) begin
+      error("the model did not end the abort in Q + 3 + MAX_RL");
+    end
+    s = next;
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("refused start: sm_start arbitrated in R + 2 ignored, APB start arbitrated in B served");
+    configure(session_word(0, 0, 0, 0, 2), 32'h1);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 0);
+    request_start(0, r);
+    sm_start_at[r+1] = 1;
+    chain_start(0, r + 3);
+    wait_chained(r + 3, next);
+    s = next;
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("repair session with a go/no-go SESSION_CFG written in R + 1 for the next session");
+    configure(session_word(8'(all_mems()), 1, 0, 0, 2), 32'h1);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    sm_start_at[r] = 1;
+    void'(post(ADDR_SESSION_CFG, 1, session_word(8'(all_mems()), 0, 0, 0, 2), r + 1));
+    wait_until(s.e - 12);
+
+    // The abort is arbitrated in E, when the block is no longer busy, so the start still wins
+    note("chained go/no-go start and an APB abort both arbitrated in E of the repair session");
+    chain_start(1, s.e - 1);
+    request_abort(0, s.e - 1);
+    wait_chained(s.e - 1, next);
+    s = next;
+    wait_until(s.e + 2);
+    readback(s);
+  endtask
+
+  // Staging, ALGO and repair register writes next to the request and end cycles
+  task test_staging_meet();
+    session_rec s;
+    longint r;
+    bit [31:0] saved;
+    bit [31:0] value;
+    bit [31:0] cfg_a = session_word(8'(all_mems()), 0, 0, 0, 2);
+    bit [31:0] cfg_b = session_word(8'(all_mems()), 0, 0, 1, 1);
+    bit [31:0] cfg_c = session_word(8'(all_mems()), 0, 1, 0, 2);
+    short_algo();
+    configure(cfg_a, 32'h1);
+    early_faults(1);
+
+    note("SESSION_CFG written in R is part of the session");
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    saved = session_cfg;
+    session_cfg = cfg_b;
+    s = predict(r, 1);
+    session_cfg = saved;
+    sm_start_at[r] = 1;
+    void'(post(ADDR_SESSION_CFG, 1, cfg_b, r));
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("SESSION_CFG written in R + 1 is kept for the next session");
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    sm_start_at[r] = 1;
+    void'(post(ADDR_SESSION_CFG, 1, cfg_c, r + 1));
+    wait_until(s.e + 2);
+    readback(s);
+    read(ADDR_SESSION_CFG, value);
+    run_session(0);
+
+    note("ALGO written in R + 1 is used, a staging write in R + 2 is refused");
+    write(ADDR_SESSION_CFG, cfg_a);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    saved = algo[1];
+    algo[1] = 32'h0002_0000;
+    s = predict(r, 1);
+    algo[1] = saved;
+    sm_start_at[r] = 1;
+    void'(post(ADDR_ALGO + 16'h4, 1, 32'h0002_0000, r + 1));
+    void'(post(ADDR_BACKGROUND, 1, 32'h2, r + 4));
+    void'(post(ADDR_ALGO + 16'h4, 1, 32'h0, r + 7));
+    wait_until(s.e + 2);
+    readback(s);
+    read(ADDR_BACKGROUND, value);
+    read(ADDR_ALGO + 16'h4, value);
+    short_algo();
+
+    note("repair register written in R + 1 is used by the go/no-go pass");
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    begin
+      bit [31:0] fuse = 32'h8000_0003 & repair_mask(0, 0);
+      saved = repair_reg[0][0];
+      repair_reg[0][0] = fuse;
+      s = predict(r, 1);
+      repair_reg[0][0] = saved;
+      s.mirror_repair = 1;
+      sm_start_at[r] = 1;
+      void'(post(ADDR_REPAIR, 1, 32'h8000_0003, r + 1));
+      void'(post(ADDR_REPAIR + 16'h8, 1, 32'h0000_0081, r + 4));
+    end
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("staging write in E - 1 is refused");
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    sm_start_at[r] = 1;
+    void'(post(ADDR_PAUSE_CYCLES, 1, 32'h33, s.e - 1));
+    wait_until(s.e + 2);
+    readback(s);
+    read(ADDR_PAUSE_CYCLES, value);
+
+    note("staging write in E is taken");
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    sm_start_at[r] = 1;
+    void'(post(ADDR_PAUSE_CYCLES, 1, 32'h44, s.e));
+    wait_until(s.e + 2);
+    readback(s);
+    read(ADDR_PAUSE_CYCLES, value);
+  endtask
+
+  // LOG_POP and log reads while a session takes fail events
+  task test_log_pop();
+    write(ADDR_IRQ_ENABLE, 32'h20);
+    short_algo();
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int n = 0; n < 12; n++) stuck(m, n / 3, random_col(m), random_bit(m), n % 2);
+    end
+    for (int round = 0; round < 2; round++) begin
+      session_rec s;
+      longint r;
+      longint planned[$];
+      longint last = -1;
+      int kind = 0;
+      configure(session_word(8'(all_mems()), round != 0, 0, 0, 2), 32'h1);
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      s = predict(r, 1);
+      s.pop_replay = 1;
+      sm_start_at[r] = 1;
+      wait_until(r + 2);
+
+      // Plan pops and reads: one on an empty log, one in the cycle before each of the first
+      // events shows, pops around the cycle in which the log fills, and random ones
+      planned.push_back(r + 4);
+      for (int i = 0; i < replay_visible.size(); i++) begin
+        if (i < 3 || (i >= 14 && i < 20) || $urandom_range(3) == 0) begin
+          planned.push_back(replay_visible[i] - 1 - longint'($urandom_range(1)));
+        end
+      end
+      planned.sort();
+      note($sformatf("%0d fail events, pops and reads planned around them", replay_visible.size()));
+      foreach (planned[i]) begin
+        if (planned[i] < last + 3 || planned[i] <= vif.cycle + 1 || planned[i] >= s.e - 7) continue;
+        case (kind % 4)
+          0, 2: void'(post(ADDR_LOG_POP, 1, 32'h1, planned[i]));
+          1: void'(post(ADDR_LOG_COUNT, 0, 0, planned[i]));
+          default: void'(post(ADDR_LOG_HEAD1 + 16'(4 * $urandom_range(2)), 0, 0, planned[i]));
+        endcase
+        kind++;
+        last = planned[i];
+      end
+      void'(post(ADDR_LOG_DROPPED, 0, 0, last + 3));
+      void'(post(ADDR_LOG_POP, 1, 32'h1, s.e - 1));
+      wait_until(s.e + 2);
+      note($sformatf("%0d entries popped during the session", s.popped));
+      readback(s);
+    end
+  endtask
+
+  // W1C writes to IRQ_STATUS in the cycle in which an event sets the same bit
+  task test_irq_meet();
+    session_rec s;
+    longint r;
+    longint q;
+    int rl = build.max_rl;
+    short_algo();
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    early_faults(12);
+
+    for (int offset = 1; offset <= 3; offset++) begin
+      note($sformatf("W1C of DONE and FAIL with its decision in E%s",
+                     (offset == 3) ? "" : $sformatf(" - %0d", 3 - offset)));
+      write(ADDR_IRQ_ENABLE, (offset == 2) ? 32'h1 : 32'h2);
+      start(1, s);
+      wait_until(s.b + 2);
+      void'(post(ADDR_IRQ_STATUS, 1, 32'h3, s.e - 3 + longint'(offset)));
+      wait_until(s.e + 2);
+      readback(s);
+    end
+
+    note("W1C of ABORT in the cycle before the abort ends");
+    write(ADDR_IRQ_ENABLE, 32'h4);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    q = r + 20;
+    s = predict(r, 1, q);
+    sm_start_at[r] = 1;
+    request_abort(0, q);
+    void'(post(ADDR_IRQ_STATUS, 1, 32'h4, q + 2 + longint'(rl)));
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("W1C of CFG_ERR, DONE and FAIL in B - 1 of a refused start");
+    write(ADDR_IRQ_ENABLE, 32'h8);
+    configure(session_word(0, 0, 0, 0, 2), 32'h1);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 0);
+    request_start(0, r);
+    void'(post(ADDR_IRQ_STATUS, 1, 32'hB, r + 3));
+    wait_until(s.e + 2);
+    readback(s);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+
+    note("W1C of START_IGNORED in R + 1 of the ignored sm_start");
+    write(ADDR_IRQ_ENABLE, 32'h10);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 0);
+    request_start(0, r);
+    sm_start_at[r+8] = 1;
+    void'(post(ADDR_IRQ_STATUS, 1, 32'h10, r + 9));
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("W1C of LOG_DROP in the cycle before a drop and in the cycle of one");
+    write(ADDR_IRQ_ENABLE, 32'h20);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    sm_start_at[r] = 1;
+    begin
+      longint drops[$];
+      for (longint c = s.b; c < s.e; c++) begin
+        if ((mbm_irq_events(c) & 32'h20) != 0) drops.push_back(c);
+      end
+      note($sformatf("%0d cycles with a dropped event", drops.size()));
+      if (drops.size() == 0) error("no dropped fail event to meet");
+      else begin
+        void'(post(ADDR_IRQ_STATUS, 1, 32'h20, drops[0] - 1));
+        if (drops.size() > 1 && drops[$] >= drops[0] + 3) begin
+          void'(post(ADDR_IRQ_STATUS, 1, 32'h20, drops[$]));
+        end
+      end
+    end
+    wait_until(s.e + 2);
+    readback(s);
+  endtask
+
+  // A spare row cell couples into an unrepaired row, so the retest fails with no spare to mark
+  task test_retest_failed();
+    int used = 0;
+    for (int m = 0; m < build.num_mems; m++) begin
+      int spare_row = build.rows[m];
+      int faulty_row = random_row(m);
+      int victim_row = (faulty_row + 1 + int'($urandom_range(build.rows[m] - 2))) % build.rows[m];
+      if (build.sr[m] == 0) continue;
+      stuck(m, faulty_row, random_col(m), random_bit(m), 1);
+      fault(m, MBM_FAULT_INVERSION, victim_row, random_col(m), random_bit(m), 0, spare_row,
+            random_col(m), random_bit(m), 0);
+      used++;
+    end
+    note($sformatf("%0d memories with a coupling fault from spare row 0", used));
+    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h1);
+    run_session(0);
+    for (int m = 0; m < build.num_mems; m++) begin
+      if (build.sr[m] != 0 && held_mem_status[m][2:0] != 3'd4) begin
+        error($sformatf("memory %0d: the model predicts state %0d, the test needs RETEST_FAILED",
+                        m, held_mem_status[m][2:0]));
+      end
+    end
+    note("serial repair session over the same faults");
+    configure(session_word(8'(all_mems()), 1, 1, 0, 6), 32'h1);
+    run_session(1);
+  endtask
+
+  // Pops in the take cycle of the second event and with the log full as an event arrives
+  task test_log_meet();
+    session_rec s;
+    longint r;
+    longint first_pop;
+    longint second_pop;
+    write(ADDR_IRQ_ENABLE, 32'h20);
+    short_algo();
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int n = 0; n < 12; n++) stuck(m, n / 3, n % build.col_mux[m], n % build.dw[m], n % 2);
+    end
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    s.pop_replay = 1;
+    sm_start_at[r] = 1;
+    wait_until(r + 2);
+    note($sformatf("%0d fail events", replay_visible.size()));
+    if (replay_visible.size() < 18 || replay_visible[1] == replay_visible[0]) begin
+      error("the faults give too few fail events, or two in the first cycle");
+    end else begin
+      first_pop = replay_visible[1] - 1;
+      second_pop = replay_visible[17] - 1;
+      note($sformatf("pop in cycle %0d with one entry, pop in cycle %0d with the log full",
+                     first_pop, second_pop));
+      void'(post(ADDR_LOG_POP, 1, 32'h1, first_pop));
+      void'(post(ADDR_LOG_POP, 1, 32'h1, second_pop));
+    end
+    wait_until(s.e + 2);
+    note($sformatf("%0d entries popped during the session", s.popped));
+    readback(s);
+  endtask
+
+  // A start meeting an abort while busy, rst_n in an abort's drain, repair_rst_n at the commit
+  task test_reset_meet();
+    session_rec s;
+    longint q;
+    bit [31:0] value;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    early_faults(2);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+
+    note("sm_start and sm_abort requested in the same cycle while busy");
+    wait_apb_idle();
+    q = vif.cycle + 6 + 20;
+    start(0, s, q, 1);
+    sm_start_at[q] = 1;
+    wait_until(s.e + 2);
+    if (!s.aborted) error("the model did not take the abort");
+    readback(s);
+
+    note("rst_n in the first drain cycle of an abort");
+    wait_apb_idle();
+    q = vif.cycle + 6 + 30;
+    start(1, s, q);
+    reset_pulse(q + 2, 2);
+    wait_until(q + 8);
+    read(ADDR_STATUS, value);
+    mbm_fill(seed + 1);
+    run_session(0);
+
+    note("repair_rst_n in E - 1 of a repair session");
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    configure(session_word(8'(all_mems()), 1, 0, 0, 2), 32'h1);
+    start(0, s);
+    repair_reset_pulse(s.e - 1, 1);
+    wait_until(s.e + 2);
+    readback(s);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    run_session(1);
+  endtask
+
+  // An element of eight operations: up(w0); up(r0,w1,r1,w0,r0,w1,r1,w0); down(r0)
+  task test_long_element();
+    program_algo('{32'h0001_0000, 32'h6C6C_001C, 32'h0000_0002});
+    for (int m = 0; m < build.num_mems; m++) begin
+      stuck(m, random_row(m), random_col(m), random_bit(m), int'($urandom_range(1)));
+      fault(m, MBM_FAULT_TRANSITION, random_row(m), random_col(m), random_bit(m), 1);
+    end
+    configure(session_word(8'(all_mems()), 0, 0, 0, 3), 32'h3);
+    run_session(1);
+    configure(session_word(8'(all_mems()), 1, 0, 1, 3), 32'h1);
+    run_session(0);
+  endtask
+
+  // rst_n low in E - 1 of a repair session cancels the commit of that edge
+  task test_reset_commit();
+    session_rec s;
+    bit [31:0] value;
+    load_repair();
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    configure(session_word(8'(all_mems()), 1, 0, 0, 2), 32'h1);
+    wait_apb_idle();
+    start(0, s);
+    reset_pulse(s.e - 1, 1);
+    wait_until(s.e + 3);
+    note("repair registers after the cancelled commit");
+    for (int m = 0; m < build.num_mems; m++) begin
+      for (int k = 0; k < 3; k++) read(ADDR_REPAIR + 16'(16 * m + 4 * k), value);
+    end
+    mbm_fill(seed + 1);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    run_session(1);
+  endtask
+
+  // Abort arbitrated in E - 1 of a go/no-go and of a repair session, then a restart
+  task test_abort_last_cycle();
+    short_algo();
+    early_faults(2);
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    for (int analysis = 0; analysis < 2; analysis++) begin
+      session_rec reference;
+      session_rec s;
+      longint r;
+      configure(session_word(8'(all_mems()), analysis != 0, 0, 0, 2), 32'h1);
+      note($sformatf("reference %s session for the timeline", (analysis != 0) ? "repair" :
+                         "go/no-go"));
+      start(0, reference);
+      wait_until(reference.e + 2);
+      readback(reference);
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      note("abort arbitrated in E - 1");
+      s = predict(r, 0, r + (reference.e - reference.r) - 2);
+      request_start(0, r);
+      request_abort(analysis != 0, r + (reference.e - reference.r) - 2);
+      wait_until(s.e + 2);
+      if (!s.aborted) error("the model did not take the abort in E - 1");
+      readback(s);
+    end
+    note("restart after the aborts");
+    run_session(1);
   endtask
 endclass
