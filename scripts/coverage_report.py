@@ -108,9 +108,9 @@ def declared_points(cover_files):
     return labels
 
 
-def unit_name(source):
+def unit_name(source, units):
     stem = pathlib.Path(source).stem.removeprefix("rlb_")
-    return stem if stem in UNITS else f"{stem} (support)"
+    return stem if stem in units else f"{stem} (support)"
 
 
 def percent(hit, total):
@@ -125,7 +125,12 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--covers", default="rtl/checkers")
+    parser.add_argument("--rtl", default="rtl", help="folder of the block's units")
+    parser.add_argument("--units", default=",".join(UNITS),
+                        help="units that must have data, without the rlb_ prefix")
     args = parser.parse_args()
+    units = [unit for unit in re.split(r"[,\s]+", args.units) if unit]
+    rtl = args.rtl.rstrip("/")
     out = pathlib.Path(args.out)
     failures = []
 
@@ -156,14 +161,14 @@ def main():
     for error in errors:
         print(error)
 
-    # Total lines and branches per unit of rtl/
+    # Total lines and branches per unit of the block's folder, without its checkers
     files = {name: hits for name, hits in read_info(info).items()
-             if name.startswith("rtl/") and not name.startswith("rtl/checkers/")}
+             if pathlib.Path(name).parent == pathlib.Path(rtl)}
     rows = []
     unhit = []
     used = set()
     totals = [0, 0, 0, 0]
-    for source in sorted(files, key=lambda name: (unit_name(name).endswith(")"), name)):
+    for source in sorted(files, key=lambda name: (unit_name(name, units).endswith(")"), name)):
         lines, branches = files[source]
         skip = excluded.get(source, {})
         text = pathlib.Path(source).read_text().splitlines()
@@ -184,14 +189,14 @@ def main():
             branch_hit += count > 0
             if count == 0:
                 unhit.append(f"branch  {source}:{line} {arm}: {text[line - 1].strip()}")
-        rows.append((unit_name(source), line_hit, line_total, branch_hit, branch_total))
+        rows.append((unit_name(source, units), line_hit, line_total, branch_hit, branch_total))
         for index, value in enumerate((line_hit, line_total, branch_hit, branch_total)):
             totals[index] += value
 
     # Every unit must have data, and every exclusion must still remove a record
-    for unit in UNITS:
-        if f"rtl/rlb_{unit}.sv" not in files:
-            failures.append(f"no coverage data for rtl/rlb_{unit}.sv")
+    for unit in units:
+        if f"{rtl}/rlb_{unit}.sv" not in files:
+            failures.append(f"no coverage data for {rtl}/rlb_{unit}.sv")
     entries = {entry for keys in excluded.values() for entry in keys.values()}
     for entry in sorted(entries - {excluded[source][key] for source, key in used}):
         failures.append(f"{entry}: the exclusion removes no coverage record")

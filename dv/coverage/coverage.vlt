@@ -5,3 +5,4 @@
 // left out to keep the tests fast, and the cover properties of the checkers still count.
 coverage_off -file "*dv/*"
 coverage_off -file "*rtl/checkers/*"
+coverage_off -file "*rtl/mbist/checkers/*"

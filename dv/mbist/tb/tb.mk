@@ -43,13 +43,17 @@ MBIST_TB_PARAMS_multi2 := -f rtl/mbist/rlb_mbist_files.f -GNUM_MEMS=2 \
 MBIST_TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_mbist_top --build-jobs 2 \
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(MBIST_TB_DIR)
 
+# Extra Verilator flags for another use of the same builds, such as coverage
+MBIST_TB_EXTRA_VFLAGS ?=
+
 .PHONY: mbist-top-test mbist-top-build
 
 mbist-top-build: $(addprefix $(MBIST_TB_BUILD)/,$(addsuffix /Vtb_mbist_top,$(MBIST_TB_BUILDS)))
 
 $(MBIST_TB_BUILD)/%/Vtb_mbist_top: $(MBIST_TB_DEPS)
 	@mkdir -p $(MBIST_TB_BUILD)/$*
-	timeout 900 $(VERILATOR) $(MBIST_TB_VFLAGS) $(MBIST_TB_PARAMS_$*) $(MBIST_TB_CHECKERS) \
+	timeout 900 $(VERILATOR) $(MBIST_TB_VFLAGS) $(MBIST_TB_EXTRA_VFLAGS) $(MBIST_TB_PARAMS_$*) \
+	  $(MBIST_TB_CHECKERS) \
 	  $(MBIST_TB_SOURCES) $(MBIST_MODEL_LIB) --Mdir $(MBIST_TB_BUILD)/$* \
 	  -o Vtb_mbist_top >$(MBIST_TB_BUILD)/$*/build.log 2>&1 || \
 	  (tail -n 30 $(MBIST_TB_BUILD)/$*/build.log; exit 1)
