@@ -1,16 +1,20 @@
-# Gate-level checks of the small build and of the large build at 256 chains, outside CI
+# Gate-level checks of the LBIST and SRAM BIST netlists, outside CI
 
 GATE_DIR := dv/gate
 GATE_BUILD := build/gate
-GATE_BUILDS := small large_256
+GATE_LBIST_BUILDS := small large_256
+GATE_MBIST_BUILDS := mbist_small
+GATE_BUILDS := $(GATE_LBIST_BUILDS) $(GATE_MBIST_BUILDS)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_TEST ?= lbist_random
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 3600
 
-# Netlist, testbench parameters and wrapper define of each build
+# Netlist, top module, RTL, testbench parameters and wrapper define of each build
 gate_netlist = $(SYN_DIR)/results/asap7/rlb_$(1)/$(SYN_VARIANT)/1_2_yosys.v
+gate_top = $(if $(filter mbist_%,$(1)),rlb_mbist_top,rlb_top)
+gate_rtl = $(if $(filter mbist_%,$(1)),rtl/mbist/*.sv rtl/mbist/*.f,rtl/*.sv rtl/*.svh rtl/*.f)
 GATE_PARAMS_small := $(filter -G%,$(file < rtl/rlb_small.f))
 GATE_PARAMS_large_256 := $(filter -G%,$(file < rtl/rlb_large.f)) -GNUM_CHAINS=256
 GATE_DEFINES_large_256 := -DRLB_GATE_LARGE_256
@@ -22,12 +26,15 @@ GATE_VFLAGS := --binary --timing --assert --top-module tb_top --build-jobs 2 -Wn
 GATE_TB_SOURCES := $(filter-out $(TB_DIR)/tb_top.sv,$(TB_SOURCES)) $(GATE_DIR)/rlb_top_gate.sv \
   $(TB_DIR)/tb_top.sv
 
-.PHONY: gate-test $(addprefix gate-netlist-,$(GATE_BUILDS)) $(addprefix gate-sim-,$(GATE_BUILDS)) \
-  $(addprefix gate-reset-x-,$(GATE_BUILDS))
+.PHONY: gate-test $(addprefix gate-test-,$(GATE_BUILDS)) $(addprefix gate-netlist-,$(GATE_BUILDS)) \
+  $(addprefix gate-sim-,$(GATE_BUILDS)) $(addprefix gate-reset-x-,$(GATE_BUILDS))
 
 gate-test: $(addprefix gate-sim-,$(GATE_BUILDS)) $(addprefix gate-reset-x-,$(GATE_BUILDS))
 
-# Rename the netlist's top so that the wrapper can take the name rlb_top
+# Run both checks of one build
+$(addprefix gate-test-,$(GATE_BUILDS)): gate-test-%: gate-sim-% gate-reset-x-%
+
+# Rename the netlist's top so that the wrapper can take the RTL top's name
 $(addprefix gate-netlist-,$(GATE_BUILDS)): gate-netlist-%:
 	@if [ ! -f $(call gate_netlist,$*) ]; then \
 	  echo "[gate] FAIL no netlist at $(call gate_netlist,$*), run make synth-$* first"; exit 1; \
@@ -35,14 +42,15 @@ $(addprefix gate-netlist-,$(GATE_BUILDS)): gate-netlist-%:
 	@if [ "$(words $(GATE_CELLS))" -lt 6 ]; then \
 	  echo "[gate] FAIL no ASAP7 RVT cell models in $(GATE_CELL_DIR)"; exit 1; \
 	fi
-	@if [ -n "$$(find rtl/*.sv rtl/*.svh rtl/*.f syn/config.mk -newer $(call gate_netlist,$*))" ]; then \
+	@if [ -n "$$(find $(call gate_rtl,$*) syn/config.mk -newer $(call gate_netlist,$*))" ]; then \
 	  echo "[gate] FAIL $(call gate_netlist,$*) is older than the RTL, run make synth-$* again"; exit 1; \
 	fi
 	@mkdir -p $(GATE_BUILD)/$*
-	@sed 's/^module rlb_top(/module rlb_gate_netlist(/' $(call gate_netlist,$*) \
-	  >$(GATE_BUILD)/$*/rlb_gate_netlist.v.new
-	@grep -q '^module rlb_gate_netlist(' $(GATE_BUILD)/$*/rlb_gate_netlist.v.new || \
-	  { echo "[gate] FAIL no module rlb_top in $(call gate_netlist,$*)"; exit 1; }
+	@sed 's/^module $(call gate_top,$*)(/module $(subst _top,_gate_netlist,$(call gate_top,$*))(/' \
+	  $(call gate_netlist,$*) >$(GATE_BUILD)/$*/rlb_gate_netlist.v.new
+	@grep -q '^module $(subst _top,_gate_netlist,$(call gate_top,$*))(' \
+	  $(GATE_BUILD)/$*/rlb_gate_netlist.v.new || \
+	  { echo "[gate] FAIL no module $(call gate_top,$*) in $(call gate_netlist,$*)"; exit 1; }
 	@cmp -s $(GATE_BUILD)/$*/rlb_gate_netlist.v.new $(GATE_BUILD)/$*/rlb_gate_netlist.v || \
 	  mv $(GATE_BUILD)/$*/rlb_gate_netlist.v.new $(GATE_BUILD)/$*/rlb_gate_netlist.v
 	@rm -f $(GATE_BUILD)/$*/rlb_gate_netlist.v.new
@@ -58,7 +66,7 @@ $(GATE_BUILD)/%/tb_top/Vtb_top: $(GATE_BUILD)/%/rlb_gate_netlist.v $(GATE_DIR)/r
 	echo "[gate] $* testbench built in $$(($$(date +%s) - start)) s"
 
 # Run one top-level test on the netlist from random flop values
-$(addprefix gate-sim-,$(GATE_BUILDS)): gate-sim-%: gate-netlist-%
+$(addprefix gate-sim-,$(GATE_LBIST_BUILDS)): gate-sim-%: gate-netlist-%
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(HEADER_LIB) $(GATE_BUILD)/$*/tb_top/Vtb_top
 	@echo "[gate] $* $(GATE_TEST) seed $(GATE_SEED) on the netlist, log in $(GATE_BUILD)/$*/$(GATE_TEST)_$(GATE_SEED).log"
 	@start=$$(date +%s); \
@@ -75,13 +83,76 @@ $(addprefix gate-sim-,$(GATE_BUILDS)): gate-sim-%: gate-netlist-%
 	fi
 
 # Leave reset from X in four-state simulation with the platform's own flop models
-$(addprefix gate-reset-x-,$(GATE_BUILDS)): gate-reset-x-%: gate-netlist-%
+$(addprefix gate-reset-x-,$(GATE_LBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
 	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
 	@start=$$(date +%s); \
 	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/tb_gate_reset.vvp \
 	  $(GATE_DIR)/tb_gate_reset.sv $(GATE_DIR)/rlb_top_gate.sv $(GATE_BUILD)/$*/rlb_gate_netlist.v \
 	  $(GATE_MODELS_$*) $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
 	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_gate_reset.vvp >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
+	seconds=$$(($$(date +%s) - start)); \
+	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
+	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \
+	  echo "[gate] PASS $* reset from X in $$seconds s"; \
+	else \
+	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
+	fi
+
+# SRAM BIST netlist under the top-level testbench
+# The bound checkers name units that a flat netlist no longer has, so this build
+# leaves them out. The testbench's own checks and the reference model still
+# decide every run. The platform's sequential cells are replaced by the flop
+# model in rlb_gate_dff.sv, because Verilator mis-orders their UDP, and a flop
+# cell that the model lacks stops the build.
+GATE_MBIST_TESTS ?= repair_parallel gonogo_faults reset_mid
+GATE_MBIST_PARAMS := $(filter -G%,$(file < rtl/mbist/rlb_mbist_small.f))
+GATE_MBIST_CELLS := $(foreach cell,$(GATE_CELLS),$(if $(findstring _SEQ_,$(cell)),,$(cell))) \
+  $(GATE_DIR)/rlb_gate_dff.sv
+GATE_MBIST_VFLAGS := --binary --timing --assert --top-module tb_mbist_top --build-jobs 2 -Wno-fatal \
+  -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique \
+  +incdir+$(MBIST_TB_DIR)
+
+$(GATE_BUILD)/mbist_%/tb/Vtb_mbist_top: $(GATE_BUILD)/mbist_%/rlb_gate_netlist.v \
+  $(GATE_DIR)/rlb_mbist_top_gate.sv $(GATE_DIR)/rlb_gate_dff.sv $(MBIST_TB_DEPS)
+	@mkdir -p $(@D)
+	@echo "[gate] building the mbist_$* testbench on the netlist, log in $(@D)/build.log"
+	@start=$$(date +%s); \
+	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_MBIST_VFLAGS) $(GATE_MBIST_PARAMS) \
+	  rtl/mbist/rlb_mbist_pkg.sv $(MBIST_TB_SOURCES) $(GATE_DIR)/rlb_mbist_top_gate.sv \
+	  $(GATE_BUILD)/mbist_$*/rlb_gate_netlist.v $(GATE_MBIST_CELLS) $(MBIST_MODEL_LIB) \
+	  --Mdir $(@D) -o Vtb_mbist_top >$(@D)/build.log 2>&1 || \
+	  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the mbist_$* testbench"; exit 1; }; \
+	echo "[gate] mbist_$* testbench built in $$(($$(date +%s) - start)) s"
+
+# Run each listed top-level test on the netlist from random flop values
+$(addprefix gate-sim-,$(GATE_MBIST_BUILDS)): gate-sim-%: gate-netlist-%
+	@$(MAKE) --no-print-directory $(MBIST_MODEL_LIB) $(GATE_BUILD)/$*/tb/Vtb_mbist_top
+	@failed=0; \
+	for test in $(GATE_MBIST_TESTS); do \
+	  log=$(GATE_BUILD)/$*/$${test}_$(GATE_SEED).log; \
+	  echo "[gate] $* $$test seed $(GATE_SEED) on the netlist, log in $$log"; \
+	  start=$$(date +%s); \
+	  timeout $(GATE_TIMEOUT) $(GATE_BUILD)/$*/tb/Vtb_mbist_top +verilator+rand+reset+2 \
+	    +verilator+seed+$(GATE_SEED) +test=$$test +seed=$(GATE_SEED) +build=$* >$$log 2>&1; \
+	  seconds=$$(($$(date +%s) - start)); \
+	  grep -h "^TEST" $$log; \
+	  if grep -q "^TEST PASSED" $$log; then \
+	    echo "[gate] PASS $* $$test in $$seconds s"; \
+	  else \
+	    tail -n 15 $$log; echo "[gate] FAIL $* $$test in $$seconds s"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# Leave reset from X in Icarus with every flop unknown, then read the status and the empty log
+$(addprefix gate-reset-x-,$(GATE_MBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
+	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
+	@start=$$(date +%s); \
+	$(IVERILOG) -g2012 -o $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
+	  $(GATE_DIR)/tb_mbist_gate_reset.sv $(GATE_DIR)/rlb_mbist_top_gate.sv \
+	  $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
+	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
+	  >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
 	seconds=$$(($$(date +%s) - start)); \
 	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
 	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \

@@ -1,0 +1,323 @@
+// SRAM BIST gate-level reset from X
+
+`timescale 1ns / 10ps
+
+module tb_mbist_gate_reset;
+  parameter int RESET_CYCLES = 4;
+  parameter int CHECK_CYCLES = 64;
+
+  // Register offsets
+  localparam logic [15:0] ID = 16'h000;
+  localparam logic [15:0] BUILD = 16'h004;
+  localparam logic [15:0] STATUS = 16'h024;
+  localparam logic [15:0] CFG_ERROR = 16'h028;
+  localparam logic [15:0] IRQ_STATUS = 16'h030;
+  localparam logic [15:0] LOG_HEAD0 = 16'h050;
+  localparam logic [15:0] LOG_HEAD1 = 16'h054;
+  localparam logic [15:0] LOG_MASK_LO = 16'h058;
+  localparam logic [15:0] LOG_MASK_HI = 16'h05C;
+  localparam logic [15:0] LOG_COUNT = 16'h060;
+  localparam logic [15:0] LOG_DROPPED = 16'h064;
+  localparam logic [15:0] LOG_POP = 16'h068;
+  localparam logic [15:0] MEM_STATUS0 = 16'h100;
+  localparam logic [15:0] MEM_FAILS0 = 16'h104;
+  localparam logic [15:0] REPAIR_ROW00 = 16'h200;
+  localparam logic [15:0] REPAIR_ROW01 = 16'h204;
+  localparam logic [15:0] REPAIR_IO0 = 16'h208;
+
+  // Fixed values of the small build
+  localparam logic [31:0] ID_VALUE = 32'h524C_4D42;
+  localparam logic [31:0] BUILD_VALUE = 32'h1010_5101;
+
+  reg            clk;
+  reg            rst_n;
+  reg            repair_rst_n;
+  reg     [15:0] paddr;
+  reg            psel;
+  reg            penable;
+  reg            pwrite;
+  reg     [31:0] pwdata;
+  reg     [ 3:0] pstrb;
+  reg     [ 2:0] pprot;
+  wire    [31:0] prdata;
+  wire           pready;
+  wire           pslverr;
+  reg            sm_start;
+  reg            sm_abort;
+  wire    [ 0:0] mem_test_en;
+  wire    [ 0:0] mem_ce;
+  wire    [ 0:0] mem_we;
+  wire    [ 7:0] mem_addr;
+  wire    [31:0] mem_wdata;
+  reg     [31:0] mem_rdata;
+  wire    [ 1:0] repair_row_en;
+  wire    [11:0] repair_row_addr;
+  wire    [ 1:0] repair_io_en;
+  wire    [ 9:0] repair_io_index;
+  wire           bist_active;
+  wire           done;
+  wire           pass;
+  wire           fail;
+  wire           irq;
+
+  wire    [25:0] repair_outputs = {repair_row_en, repair_row_addr, repair_io_en, repair_io_index};
+
+  integer        errors;
+  integer        cycle;
+  integer        unknown_bits;
+
+  rlb_mbist_top u_dut (.*);
+
+  // Report an output whose bits are not all 0 or 1
+  task check_known(input [8*16-1:0] name, input [63:0] value, input integer width);
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
+        if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
+          if (errors < 20 && cycle > 0) begin
+            $display("[%0d] ERROR %0s[%0d] is %b, expected 0 or 1", cycle, name, bit_index,
+                     value[bit_index]);
+          end
+          errors = errors + 1;
+        end
+      end
+    end
+  endtask
+
+  // Report an output that differs from the value that the block must show
+  task check_value(input [8*16-1:0] name, input [63:0] value, input [63:0] expected);
+    begin
+      if (value !== expected) begin
+        if (errors < 20) begin
+          $display("[%0d] ERROR %0s is %h, expected %h", cycle, name, value, expected);
+        end
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  task check_controls;
+    begin
+      check_known("done", {63'd0, done}, 1);
+      check_known("pass", {63'd0, pass}, 1);
+      check_known("fail", {63'd0, fail}, 1);
+      check_known("irq", {63'd0, irq}, 1);
+      check_known("bist_active", {63'd0, bist_active}, 1);
+      check_known("pready", {63'd0, pready}, 1);
+      check_known("pslverr", {63'd0, pslverr}, 1);
+      check_known("mem_test_en", {63'd0, mem_test_en}, 1);
+      check_known("mem_ce", {63'd0, mem_ce}, 1);
+      check_known("mem_we", {63'd0, mem_we}, 1);
+    end
+  endtask
+
+  task check_repair_outputs;
+    begin
+      check_known("repair_row_en", {62'd0, repair_row_en}, 2);
+      check_known("repair_row_addr", {52'd0, repair_row_addr}, 12);
+      check_known("repair_io_en", {62'd0, repair_io_en}, 2);
+      check_known("repair_io_index", {54'd0, repair_io_index}, 10);
+    end
+  endtask
+
+  // Check the outputs of an idle block whose repair registers are zero
+  task check_idle(input apb_idle_cycle);
+    begin
+      check_controls;
+      check_repair_outputs;
+      check_value("done", done, 0);
+      check_value("pass", pass, 0);
+      check_value("fail", fail, 0);
+      check_value("irq", irq, 0);
+      check_value("bist_active", bist_active, 0);
+      check_value("mem_test_en", mem_test_en, 0);
+      check_value("mem_ce", mem_ce, 0);
+      check_value("mem_we", mem_we, 0);
+      check_value("repair outputs", repair_outputs, 0);
+      if (apb_idle_cycle) begin
+        check_value("pready", pready, 0);
+        check_value("pslverr", pslverr, 0);
+      end
+    end
+  endtask
+
+  // Count unknown bits of the address and write data, which are defined only in access cycles
+  task count_data_unknowns;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+        if (mem_addr[bit_index] !== 1'b0 && mem_addr[bit_index] !== 1'b1) begin
+          unknown_bits = unknown_bits + 1;
+        end
+      end
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        if (mem_wdata[bit_index] !== 1'b0 && mem_wdata[bit_index] !== 1'b1) begin
+          unknown_bits = unknown_bits + 1;
+        end
+      end
+    end
+  endtask
+
+  // Leave the APB idle with its other fields undriven
+  task apb_idle;
+    begin
+      psel = 1'b0;
+      penable = 1'b0;
+      paddr = 'x;
+      pwrite = 1'bx;
+      pwdata = 'x;
+      pstrb = 'x;
+      pprot = 'x;
+    end
+  endtask
+
+  // Advance to the next cycle's low phase
+  task next_cycle;
+    begin
+      @(posedge clk);
+      cycle = cycle + 1;
+      @(negedge clk);
+    end
+  endtask
+
+  // Run one APB access and compare its completion with the expected response
+  task apb_access(input write, input [15:0] address, input [31:0] data, input [31:0] expected);
+    begin
+      psel = 1'b1;
+      penable = 1'b0;
+      paddr = address;
+      pwrite = write;
+      pwdata = write ? data : 32'hx;
+      pstrb = write ? 4'hF : 4'h0;
+      pprot = 3'h0;
+      next_cycle;
+      penable = 1'b1;
+      #4;
+      check_idle(1'b0);
+      check_value("pready", pready, 0);
+      next_cycle;
+      #4;
+      check_idle(1'b0);
+      check_known("prdata", {32'd0, prdata}, 32);
+      if (pready !== 1'b1 || pslverr !== 1'b0 || (!write && prdata !== expected)) begin
+        $display("[%0d] ERROR %0s 0x%03h: pready %b pslverr %b prdata %h, expected 1 0 %h", cycle,
+                 write ? "write" : "read", address, pready, pslverr, prdata, expected);
+        errors = errors + 1;
+      end
+      next_cycle;
+      apb_idle;
+    end
+  endtask
+
+  always #5 clk = ~clk;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    unknown_bits = 0;
+    clk = 1'b0;
+
+    // Leave the idle APB fields and the read data undriven
+    rst_n = 1'b0;
+    repair_rst_n = 1'b0;
+    apb_idle;
+    sm_start  = 1'b0;
+    sm_abort  = 1'b0;
+    mem_rdata = 'x;
+    $display("[0] netlist from X, rst_n and repair_rst_n low for %0d cycles", RESET_CYCLES);
+
+    // Require unknown outputs before the first edge, or the run would not start from X
+    #4;
+    check_controls;
+    check_repair_outputs;
+    if (errors == 0) begin
+      $display("TEST FAILED mbist_gate_reset_x: the outputs are known before any clock edge");
+      $finish;
+    end
+    $display("[0] %0d control output bits unknown before the first edge", errors);
+    errors = 0;
+
+    // Check the reset values from the cycle after each reset takes effect
+    // The repair outputs follow the registers one cycle late, so they are
+    // checked from cycle 2.
+    next_cycle;
+    while (cycle < RESET_CYCLES) begin
+      #4;
+      check_controls;
+      check_value("pready", pready, 0);
+      check_value("pslverr", pslverr, 0);
+      check_value("done", done, 0);
+      check_value("pass", pass, 0);
+      check_value("fail", fail, 0);
+      check_value("irq", irq, 0);
+      check_value("bist_active", bist_active, 0);
+      check_value("mem_test_en", mem_test_en, 0);
+      check_value("mem_ce", mem_ce, 0);
+      check_value("mem_we", mem_we, 0);
+      check_value("prdata", prdata, 0);
+      if (cycle >= 2) begin
+        check_repair_outputs;
+        check_value("repair outputs", repair_outputs, 0);
+      end
+      next_cycle;
+    end
+
+    // Release both resets and read the log head in the first cycle after
+    rst_n = 1'b1;
+    repair_rst_n = 1'b1;
+    $display("[%0d] rst_n and repair_rst_n high", cycle);
+    apb_access(1'b0, LOG_HEAD0, 0, 0);
+    apb_access(1'b0, STATUS, 0, 0);
+
+    // Check each idle cycle late in its low phase
+    $display("[%0d] checking %0d idle cycles", cycle, CHECK_CYCLES);
+    repeat (CHECK_CYCLES) begin
+      #4;
+      check_idle(1'b1);
+      count_data_unknowns;
+      next_cycle;
+    end
+
+    // Read the status and the empty log's head
+    $display("[%0d] reading the status, the empty log and the repair registers", cycle);
+    apb_access(1'b0, ID, 0, ID_VALUE);
+    apb_access(1'b0, BUILD, 0, BUILD_VALUE);
+    apb_access(1'b0, STATUS, 0, 0);
+    apb_access(1'b0, CFG_ERROR, 0, 0);
+    apb_access(1'b0, IRQ_STATUS, 0, 0);
+    apb_access(1'b0, LOG_HEAD0, 0, 0);
+    apb_access(1'b0, LOG_HEAD1, 0, 0);
+    apb_access(1'b0, LOG_MASK_LO, 0, 0);
+    apb_access(1'b0, LOG_MASK_HI, 0, 0);
+    apb_access(1'b0, LOG_COUNT, 0, 0);
+    apb_access(1'b0, LOG_DROPPED, 0, 0);
+    apb_access(1'b0, MEM_STATUS0, 0, 0);
+    apb_access(1'b0, MEM_FAILS0, 0, 0);
+    apb_access(1'b0, REPAIR_ROW00, 0, 0);
+    apb_access(1'b0, REPAIR_ROW01, 0, 0);
+    apb_access(1'b0, REPAIR_IO0, 0, 0);
+
+    // Pop the empty log, which must leave it empty
+    $display("[%0d] popping the empty log", cycle);
+    apb_access(1'b1, LOG_POP, 32'h1, 0);
+    apb_access(1'b0, LOG_COUNT, 0, 0);
+    apb_access(1'b0, LOG_HEAD0, 0, 0);
+    apb_access(1'b0, LOG_HEAD1, 0, 0);
+    apb_access(1'b0, LOG_MASK_LO, 0, 0);
+    #4;
+    check_idle(1'b1);
+
+    if (unknown_bits != 0) begin
+      $display("[%0d] note: %0d unknown mem_addr and mem_wdata bit-cycles outside access cycles",
+               cycle, unknown_bits);
+    end
+    if (errors == 0) begin
+      $display("[%0d] every control output known, the registers and the empty log read as reset",
+               cycle);
+      $display("TEST PASSED mbist_gate_reset_x");
+    end else begin
+      $display("TEST FAILED mbist_gate_reset_x: %0d errors", errors);
+    end
+    $finish;
+  end
+endmodule
