@@ -181,6 +181,20 @@ settle time and shift divider below. The fall gets ``SETTLE`` cycles before the
 first capture pulse, and the rise gets ``N + 3`` cycles before the next shift
 pulse.
 
+Port timing
+~~~~~~~~~~~
+
+Every input is sampled by a flop and every output comes from one, in the
+single clock domain of ``clk``. The block is timed on the assumption that the
+chip's flops at the far end of each port are clocked by the same tree, with an
+arrival within 60 ps of the block's own flops, and that the CUT's clock gates
+see the edge no earlier than the root of the tree. The route outside the block
+may take 40% of the cycle for the APB, safety-manager and reset ports and 60%
+for the chain, scan-enable, clock-gate, test-mux and channel ports. A
+receiving flop may need up to 10 ps of hold near the block and 30 ps in the
+CUT, clock-gate insertion included, and a driving flop's output changes no
+earlier than 20 ps after its edge.
+
 Idle values
 ~~~~~~~~~~~
 

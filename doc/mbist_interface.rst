@@ -249,6 +249,19 @@ repair registers at the same clock edge leave them zero. While ``repair_rst_n``
 is low, an APB access to a repair register, read or write, is refused with
 ``pslverr``. An access in the first cycle after ``repair_rst_n`` rises works.
 
+Port timing
+-----------
+
+Every input is sampled by a flop and every output comes from one, in the
+single clock domain of ``clk``. The block is timed on the assumption that the
+flops at the far end of each port, the memories' test-port registers among
+them, are clocked by the same tree, with an arrival within 60 ps of the
+block's own flops. The route outside the block may take 40% of the cycle for
+the APB, safety-manager, reset, result and ``bist_active`` ports and 60% for
+the memory test ports, the read data and the repair outputs. A receiving flop
+may need up to 10 ps of hold near the block and 30 ps at a memory, and a
+driving flop's output changes no earlier than 20 ps after its edge.
+
 APB port
 --------
 
