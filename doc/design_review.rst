@@ -393,8 +393,9 @@ Review of the specification
        count and the cycle in which BUSY falls depend on the reading.
      - Medium
      - An abort arbitrated while an earlier abort drains does nothing.
-     - Not covered by a test: the model takes one abort per session. The
-       controller ignores such an abort by construction.
+     - ``mbist`` abort_meet: both orders one cycle apart, a second abort in
+       the last drain cycle, and both in one cycle. The testbench predicts the
+       ignored abort, because the model takes one abort per session.
    * - SR2
      - A memory repaired in round 0 left test mode with its old repair before
        the commit, and every repaired memory showed the old registers for one
@@ -416,7 +417,9 @@ Review of the specification
        ``repair_rst_n`` rule for memories outside test mode.
      - Low
      - The hold applies only to memories in test mode in Q + 2.
-     - Not covered by a test: the abort tests do not pulse ``repair_rst_n``.
+     - ``mbist`` abort_repair_reset and abort_end_repair_reset:
+       ``repair_rst_n`` during and across the drain, with memories in and out
+       of test mode, and with an abort in E - 1 of a repair session.
    * - SR5
      - A cell's idle time between elements follows the largest word count of
        the pass, so a retest over fewer memories can pass a spare with a
@@ -499,3 +502,112 @@ level copies into the shared buses, were reviewed once more in the same way.
      - A repair session with no read among its elements is refused
        (``CFG_ERROR`` bit 4).
      - ``mbist`` cfg_refused; ``model`` configuration check.
+
+Port timing
+-----------
+
+The port constraints of both blocks were reviewed by working concrete paths
+through them, with the routed large build at 256 chains and toy netlists in
+OpenSTA, after a first layout with ports timed against a virtual clock of
+fixed latency. The runs named below are the layout targets of
+``syn/pnr.mk``, outside CI, and their figures are in the synthesis and layout
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT1
+     - One SDC serves both corners, so the virtual clock's slow-corner latency
+       (200 ps to 370 ps) also set the fast corner's capture. ``prdata[31]``
+       of the large build at 256 chains launched at 182.2 ps and had to hold
+       until 360 ps, and after eight hold buffers it still missed by 23.7 ps,
+       where a far flop on the same tree clocks at about 190 ps.
+     - High
+     - Every port delay is taken from the propagated clock at one of the
+       block's own register clock pins (``-reference_pin``), which differs per
+       corner, with a 60 ps skew allowance on the side that makes each check
+       harder.
+     - ``make pnr-large_256`` and ``make pnr-small``: hold at both corners
+       on every output.
+   * - PT2
+     - ``set_output_delay -min 10`` credits the path with 10 ps instead of
+       charging the far flop's 10 ps hold, so every output's hold requirement
+       was 20 ps (near) or 60 ps (far) short. At the slow corner a far
+       output's real slack could be 60 ps below the reported one.
+     - High
+     - The minimum output delays are -10 ps and -30 ps, less the skew
+       allowance.
+     - The same runs.
+   * - PT3
+     - The virtual clock launched inputs at 200 ps at the fast corner, but the
+       large build's tree reaches a flop at 175.2 ps there, so input hold was
+       about 25 ps optimistic, and the figure came from an older layout that
+       no target prints.
+     - Medium
+     - Fixed by PT1: no latency figure is left in the constraints.
+     - The same runs.
+   * - PT4
+     - A 50 ps hold margin, set to cover PT1's miss, would have added buffers
+       to thousands of flop inputs of the large build that sit between 50 ps
+       and 55 ps of routed hold slack, for a model error rather than a routing
+       effect.
+     - Medium
+     - With PT1 fixed the margin is 30 ps, ten above release 1.0's.
+     - The same runs: hold buffers after the clock tree and after global
+       route.
+   * - PT5
+     - The SRAM BIST constraints took the LBIST small build's latency, which
+       a smaller block's shallower tree would not reach, so its outputs would
+       have missed hold at the fast corner by more than the large build's.
+     - High
+     - The SRAM BIST constraints use the same reference-pin model.
+     - ``make pnr-mbist_small``.
+   * - PT6
+     - ``cut_clk_en`` is captured by the CUT's clock gates, which sit near the
+       root of the CUT's tree, so its setup at a gate can lose up to the
+       whole insertion delay of the 60% budget.
+     - Medium
+     - The setup of ``cut_clk_en`` takes 360 ps of insertion delay in place of
+       the skew allowance.
+     - Every layout times it. No run aims at the clock gate's own path,
+       because the CUT is outside the block.
+   * - PT7
+     - ``rst_n`` and ``repair_rst_n`` are synchronous and timed as data, with
+       no recovery or removal check. In the SRAM BIST SoC build the path from
+       ``repair_rst_n`` through the APB refusal is the worst setup path in
+       synthesis, and that build has no layout.
+     - Medium
+     - The synthesis document says that the resets are timed as data. The
+       path is not changed, and the missing SoC layout is listed in the known
+       issues.
+     - ``make synth-mbist_soc`` only.
+   * - PT8
+     - ``make synth`` times the ports before the clock tree, so its port hold
+       figures are not a judgement of the layout.
+     - Low
+     - The synthesis document says which figures ``make synth`` judges.
+     - Document change only.
+   * - PT9
+     - The SRAM BIST output pattern ``repair_*`` also matched the input
+       ``repair_rst_n``, and OpenSTA warned and ignored it.
+     - Low
+     - The outputs are named ``repair_row_*`` and ``repair_io_*``.
+     - ``make synth-mbist_small`` reads the constraints without the warning.
+   * - PT10
+     - The constraints said that a virtual clock's network latency is dropped
+       after the clock tree is built, which OpenSTA 3.1.0 does not do.
+     - Low
+     - The virtual clock is gone with PT1.
+     - Document change only.
+   * - PT11
+     - Neither interface specification stated the clock arrival and budgets
+       that the port constraints assume of the chip.
+     - Medium
+     - Both specifications have a Port timing section.
+     - Document change only.

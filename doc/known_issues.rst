@@ -196,11 +196,16 @@ are its open targets and weaknesses.
        the LBIST block only, and ``make pnr`` has no SRAM BIST build.
      - Not yet measured.
    * - Gate-level checks
-     - Not yet run for this block. ``make gate-test`` covers the LBIST
-       netlists only.
-     - Not yet measured.
+     - ``make gate-test-mbist_small`` runs the small build's netlist only, for
+       three tests and one seed, with zero-delay cell models and without the
+       bound checkers. Verilator evaluates the platform's UDP flop model out of
+       order in this netlist, so its runs take a plain flop model, and only the
+       Icarus run from X uses the platform's own. The LBIST netlists still run
+       under Verilator with the UDP model and pass, but they may share the
+       fault. The SoC netlist has not been simulated.
+     - A limit of the check.
    * - Size of the SoC build
-     - ``make synth-mbist_soc`` maps the SoC build to 31,756 cells and 4,572
+     - ``make synth-mbist_soc`` maps the SoC build to 31,730 cells and 4,572
        flops, above the plan's estimate of about 20,000 cells and 4,000 flops.
        Each analyzer keeps its own 64-bit first-set-bit search, and the fail
        log holds 16 entries of 97 bits in flops.
@@ -215,13 +220,17 @@ are its open targets and weaknesses.
      - None. Retention is meant to be tested with pause elements, whose length
        is the same in every pass.
    * - Requests that meet in the testbench
-     - The reference model predicts one session at a time and takes one abort
-       per session. These are not exercised at the top level: a second abort
-       during an abort's drain, a start in the first cycle after another
-       session, a staging write in R + 1, a ``LOG_POP`` during a session, a W1C
-       write on the edge of an event, a setup phase inside an open access, and
-       ``repair_rst_n`` during an abort.
-     - None known. The register file's own behaviour in these cases follows
+     - ``mbist`` abort_meet, abort_repair_reset, abort_end_repair_reset,
+       start_chain, staging_meet, log_pop and irq_meet drive requests that
+       meet, on the small and SoC builds with one or two seeds. Not exercised:
+       a setup phase inside an open access, an ``ALGO`` or repair-register
+       write in R + 1 of a start arbitrated in the cycle after another session
+       (the testbench predicts such a start before it sees that write), and a
+       repair-register read decided in E - 1, for which the testbench's mirror
+       would expect the new value where the specification gives the old one.
+       No test starts a session with entries still in the fail log, so a log
+       that kept its count or pointers across a start would pass every test.
+     - None known. The register file's behaviour in these cases follows
        the specification by construction and was not shown by a test.
    * - Reference model's faults
      - A coupling fault's victim never disturbs a further cell, address-decoder
@@ -230,13 +239,22 @@ are its open targets and weaknesses.
        and the testbench predicts ``repair_rst_n`` from its own mirror.
      - A limit of the model.
    * - Checker properties
-     - Verilator 5.052 let some property forms pass that should have failed: a
-       consequent joined by a top-level ``||``, two implications joined by
-       ``and``, and in one file a consequent ``x && y``. The block's checkers
-       avoid the first two. Not every property was shown to fire by a planted
-       fault.
+     - Verilator 5.052 never fires a property whose antecedent spans several
+       cycles when its consequent is joined by a top-level ``||``, and it
+       matched only the longer delay of a ``##[1:2]`` antecedent. No checker
+       uses either form. In a one-off probe outside CI, each of the 127
+       properties of ``rtl/mbist/checkers`` fired on a deliberate fault
+       planted in a copy of the RTL (122 properties) or of a testbench APB
+       master (5). ``a_load_within_test_en`` failed with no fault in
+       abort_repair_reset and in abort_drain seeds 5, 13, 14 and 16, because
+       it read the controller's own load flop, which stays high when an abort
+       wins in E - 1, and it now reads the load that the ports see.
+       ``a_aborted_start_silent`` now covers the whole drain. A property
+       inside a generate loop was shown to fire for one instance only.
      - A limit of the checkers.
    * - Fail-log entries without reset
-     - The 16 log entries are data flops with no reset. The head reads zero
-       while the log is empty, but no four-state X check of the block was run.
-     - None expected; not shown by an Icarus run.
+     - The 16 log entries are data flops with no reset. ``make
+       gate-test-mbist_small`` shows in Icarus that the head reads zero while
+       the empty log's entries are still unknown. The formal proofs treat
+       unknown values as free inputs, so they cannot show an X.
+     - None.

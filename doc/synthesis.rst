@@ -60,7 +60,7 @@ cross the tile get 60%. No multicycle or false path is set.
 
    * - Ports
      - Far end
-     - Maximum delay (ps)
+     - Budget (ps)
      - Minimum delay (ps)
    * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``,
        ``pprot`` (in)
@@ -83,52 +83,69 @@ cross the tile get 60%. No multicycle or false path is set.
        ``irq`` (out)
      - TAP bridge, safety manager, interrupt controller
      - 750.4
-     - 10
-   * - ``chain_si``, ``scan_en``, ``cut_clk_en``, ``bist_active`` (out)
-     - first flop of each CUT chain, scan-enable trees, the CUT's clock gates,
-       the chip's test muxes
+     - -10
+   * - ``chain_si``, ``scan_en``, ``bist_active`` (out)
+     - first flop of each CUT chain, scan-enable trees, the chip's test muxes
      - 1,125.6
-     - 30
+     - -30
+   * - ``cut_clk_en`` (out)
+     - the CUT's clock gates
+     - 1,125.6
+     - -30
    * - ``chan_out`` (out)
      - pads
      - 1,125.6
-     - 30
+     - -30
 
 The minimum input delay is the clock-to-output time of the driving flop at the
-fast corner, with no credit taken for the wire. The minimum output delay is the
-hold time of the receiving flop (10 ps). For ports into the CUT it also covers
-20 ps of clock-gate insertion delay, because the CUT's flops are clocked
-through the chip's clock gates and can see the edge later than the block does.
-The channel ports assume that the chip registers them at the pads in the same
-clock. ``scan_en`` is constrained as a single-cycle path, which is stricter
-than the interface specification asks of the integrator. Inputs are driven by
-a ``BUFx2`` cell, and every output carries 2 fF.
+fast corner, with no credit taken for the wire. A minimum output delay is the
+negative of what the far end must see held: the receiving flop's hold time
+(10 ps), and for ports into the CUT also 20 ps of clock-gate insertion delay,
+because the CUT's flops are clocked through the chip's clock gates and can see
+the edge later than the block does. The channel ports assume that the chip
+registers them at the pads in the same clock. ``scan_en`` is constrained as a
+single-cycle path, which is stricter than the interface specification asks of
+the integrator. Inputs are driven by a ``BUFx2`` cell, and every output carries
+2 fF. The synchronous resets (``rst_n``, and ``repair_rst_n`` of the SRAM BIST
+block) are timed as data, and no flop has an asynchronous reset, so there is no
+recovery or removal check.
 
-Every delay above is set against a virtual clock, ``port_clk``, of the same
-period, and not against ``clk``. The chip's flops at the far end of each port
-sit on the same clock tree as the block, so their clock arrives as late as the
-block's own. ``port_clk`` carries that arrival as a source latency of 200 ps
-(minimum) to 370 ps (maximum), the insertion delay of the block's tree at the
-slow corner in the clock-tree report of ``make pnr-small``. Timed from the
-ideal edge instead, an input's 20 ps minimum delay asked the hold repair to
-cover the whole insertion delay behind every input, which put buffer strings
-behind every ``chain_so`` and ``chan_in`` input and stopped the large build's
-layout. The latency makes input setup and output hold harder by up to the
-spread of the tree and input hold easier, and no clock, budget or margin was
-eased with it.
+The chip's flops at the far end of each port sit on the same clock tree as the
+block, so every delay is taken from the clock arrival at one of the block's own
+register clock pins (``-reference_pin`` on the clock pin of the ``done`` flop),
+which the propagated clock gives at each corner. A far-end flop can sit
+anywhere in the tree, so a skew allowance of 60 ps is added on the side that
+makes each check harder: to the budget of every maximum delay, and subtracted
+from every minimum delay. The routed large build at 256 chains has a skew of
+51.6 ps at the slow corner and 36.6 ps at the fast corner, and the small build
+30.8 ps and 24.1 ps after global route. A clock gate sits near the root of the
+CUT's tree and can see the edge up to the whole insertion delay before the
+leaves, so the setup of ``cut_clk_en`` takes 360 ps of insertion delay in
+place of the skew (356.3 ps at the slow corner in the large build at 256
+chains). The interface specification states this window for the integrator.
 
-Before the clock tree is built, ``clk`` is still ideal at zero while
-``port_clk`` arrives 200 ps to 370 ps later, so hold at a port reads short by
-that much in the synthesized netlist. ``make synth`` therefore judges hold only
-between the block's own flops and macros, and reports hold at the ports without
-judging it; ``make pnr`` judges every path with the propagated clock.
+Before the clock tree is built every clock pin is ideal at zero, so the
+synthesized netlist times the ports as if the chip's flops shared the block's
+edge, and hold at a port then lacks the path delay that the skew allowance
+asks for. ``make synth`` therefore judges hold only between the block's own
+flops and macros, and reports hold at the ports without judging it. ``make
+pnr`` judges every path at both corners with the propagated clock.
+
+An earlier model timed the ports against a virtual clock whose source latency
+of 200 ps to 370 ps was the slow corner's insertion delay. One SDC serves both
+corners, so the fast corner's outputs had to hold until 370 ps while the
+block's own clock arrived after about 180 ps, and the large build at 256 chains
+missed hold there by 23.7 ps behind eight hold buffers on every output. That
+model also gave the minimum output delays the wrong sign, which took 10 ps
+(near) and 30 ps (far) off each output's hold requirement instead of adding it.
 
 Results
 ~~~~~~~
 
 The figures below come from ``make synth-large`` and ``make synth-small`` with
-two cores each, on a machine shared with a layout run. Synthesis took 293 s and
-timing 78 s for the large build, and 1,425 s and 358 s for the small build.
+two cores each, on a machine shared with three layout runs. Synthesis took
+314 s and timing 88 s for the large build, and 357 s and 58 s for the small
+build.
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +155,7 @@ timing 78 s for the large build, and 1,425 s and 358 s for the small build.
      - Large build
      - Small build
    * - Standard cells
-     - 66,475
+     - 66,479
      - 43,608
    * - Flops
      - 10,915
@@ -153,8 +170,8 @@ timing 78 s for the large build, and 1,425 s and 358 s for the small build.
      - 6,224 um\ :sup:`2`
      - 0
    * - Worst setup slack, slow corner
-     - +333.5 ps
-     - +333.5 ps
+     - +287.3 ps
+     - +287.3 ps
    * - Worst setup slack between flops, slow corner
      - +514.7 ps
      - +601.6 ps
@@ -196,11 +213,11 @@ timing 78 s for the large build, and 1,425 s and 358 s for the small build.
      - 6
      - 6
 
-In both builds the worst setup path runs from ``chan_in`` into its input flop
-(``u_pattern_gen.chan_q``), because the port clock's 370 ps latency comes on top
-of the 60% input budget. The paths between flops do not see the port clock, and
-the path tables below, taken at the constraints of release 1.0, still describe
-them: their worst slack is the same in both runs.
+In both builds the worst setup path runs from the ``cut_clk_en`` flops to their
+ports, because the clock gates' 360 ps of insertion delay comes on top of the
+60% output budget. The paths between flops do not see the port constraints,
+and the path tables below, taken at the constraints of release 1.0, still
+describe them: their worst slack is the same in both runs.
 
 The macro area is the footprint of the four macros in their LEF view.
 
@@ -341,9 +358,8 @@ macro starts at the macro's clock pin and includes its 218 ps read.
      - 2
      - macro 2 ``rd_out`` to macro 2 ``wd_in[135]``
 
-In the small build the worst path is the same start check, at +601.6 ps with
-25 cells, which leaves about a third of the cycle. The outputs into the CUT and
-the pads follow at +645.9 ps. The worst path into ``gap_span_q`` shares its
+In the small build the worst path between flops is the same start check, at
++601.6 ps with 25 cells, which leaves about a third of the cycle. The worst path into ``gap_span_q`` shares its
 first 16 cells with the check's worst path. The table lists the worst paths
 between flops that ``make synth-small`` found at the slow corner, chosen in the
 same way as for the large build.
@@ -488,10 +504,12 @@ SRAM BIST engine
 
 ``make synth-mbist_soc`` and ``make synth-mbist_small`` take the SRAM BIST
 builds through the same flow configuration, with ``syn/mbist_constraint.sdc``.
-Its port model is the LBIST block's: a ``port_clk`` with the same latency,
-40% of the cycle for the APB, safety-manager and reset ports and
-``bist_active`` and the result outputs, and 60% for the memory test ports and
-repair outputs, whose memories can sit across the die. The block has no RAM.
+Its port model is the LBIST block's, with the ``done`` flop of the controller
+as the reference pin: 40% of the cycle for the APB, safety-manager and reset
+ports and ``bist_active`` and the result outputs, and 60% for the memory test
+ports, the read data and the repair outputs, whose memories can sit across the
+die. The block has no RAM. The figures come from runs with two cores on a
+machine shared with three layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -501,17 +519,17 @@ repair outputs, whose memories can sit across the die. The block has no RAM.
      - SoC build
      - Small build
    * - Standard cells
-     - 31,756
-     - 12,707
+     - 31,730
+     - 13,081
    * - Flops
      - 4,572
      - 2,199
    * - Worst setup slack, slow corner
-     - +121.3 ps
-     - +310.5 ps
+     - +529.5 ps
+     - +575.8 ps
    * - Worst setup slack between flops, slow corner
-     - +869.6 ps
-     - +1,133.3 ps
+     - +933.3 ps
+     - +1,137.3 ps
    * - Worst hold slack between flops, fast corner
      - +36.7 ps
      - +36.7 ps
@@ -519,15 +537,15 @@ repair outputs, whose memories can sit across the die. The block has no RAM.
 The worst paths start at a port: ``repair_rst_n`` and ``rst_n`` decide in the
 decision cycle whether an APB access is refused, and that decision reaches the
 write enables of the register file and, through the pop, the fail log's head
-(depth 16 in the SoC build). Registering ``repair_rst_n`` before the refusal
+(depth 13 in the SoC build). Registering ``repair_rst_n`` before the refusal
 would take this path off the port, at the cost of one cycle in the rule that
-judges it. Between flops the
-worst path of the SoC build is the analyzer loop of the memory with 64-bit
-words (depth 16 to 19), and in the small build the 32-bit fail counter. Per
-unit, the SoC build's flops are 1,609 in the fail log, 772 in the register
-file, 1,103 in the four ports, 630 in the four analyzers, 225 in the sequencer
-and 166 in the controller. Synthesis took 188 s and timing 32 s for the SoC
-build.
+judges it. Between flops the worst path of both builds is an analyzer's
+allocation, from its used-spare flags into the spare it allocates (depth 18 in
+the SoC build and 13 in the small build). Per unit, the SoC build's flops are
+1,609 in the fail log, 772 in the register file, 1,103 in the four ports, 630
+in the four analyzers, 225 in the sequencer and 166 in the controller.
+Synthesis took 165 s and timing 49 s for the SoC build, and 54 s and 16 s for
+the small build.
 
 Layout
 ~~~~~~

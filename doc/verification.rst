@@ -769,9 +769,21 @@ its interface specification.
        and Yosys elaboration that keeps the hierarchy while reading, so that a
        signal driven from two units shows as a conflict
      - ``make mbist-lint``, ``make mbist-elab``
+   * - Coverage
+     - line and branch coverage of ``rtl/mbist`` from the top-level tests
+     - ``make coverage`` (its ``mbist-coverage`` part)
+   * - Formal proofs
+     - the fail log's order and counts, the APB refusal rules, and the memory
+       pins and repair outputs, at small sizes
+     - ``make formal`` (the ``mbist_*`` proofs)
    * - Mutants
      - 30 deliberate one-line faults of the block's own draw
      - ``make mbist-mutants``
+   * - Gate level
+     - the small build's netlist under the top-level testbench, and reset from
+       X in Icarus Verilog
+     - ``make gate-test-mbist_small`` (outside CI, after ``make
+       synth-mbist_small``)
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -798,6 +810,189 @@ bound checkers. After each session it reads back ``STATUS``, ``CFG_ERROR``,
 pass prints a ``PASS_CYCLES`` line with its slots, its measured length and its
 budget. The design review table names the test of each review finding.
 
+Coverage
+~~~~~~~~
+
+``make coverage`` measures the block after the LBIST units, in its
+``mbist-coverage`` part. The testbench of ``make test`` is built without
+coverage, so this part builds its own copies of the small, multi3 and multi2
+builds into ``build/coverage/mbist`` and runs every listed test of them, each
+into its own data file. A known run counts when it leaves data but is not
+required to. ``scripts/coverage_report.py`` reports the files of ``rtl/mbist``
+apart from the LBIST units (``--rtl rtl/mbist``), with the exclusions of
+``dv/coverage/mbist_exclusions.tsv``, the same 90% limit for lines and branches,
+and the cover points of ``rtl/mbist/checkers``. The SoC build is left out to keep
+CI short, because in one run over every build it hit nothing that the other
+three missed. The exclusions are the controller's default state arm, the
+constant functions that only set parameters, and the port's background
+function, whose ``case`` arms end in ``return`` and which Verilator 5.052 never
+counts (``gonogo_clean`` runs every background against the model's write data).
+The last run of ``make mbist-coverage`` hit 1,012 of 1,012 lines, 785 of 785
+branch arms and 84 of 84 cover points, in about 3.5 minutes on two jobs.
+
+Test plan
+~~~~~~~~~
+
+Every scenario is run by at least one top-level test of ``dv/mbist/tb``. Its
+memory pins and result ports are compared with the reference model in every
+cycle, and its register reads with the specification's rules. You run one with
+``build/mbist_tb/small/Vtb_mbist_top +test=NAME +seed=N +build=small``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Scenario
+     - Test
+     - Build
+   * - Go/no-go sessions, parallel and serial, with ``FAST_ROW`` 0 and 1
+     - ``gonogo_clean``, ``gonogo_faults``, ``first_last``
+     - small, multi3
+   * - Parallel passes over memories of different geometry, each idle beyond its own words
+     - ``mixed_geometry``
+     - multi3, multi2, soc
+   * - Every background kind, and an element of eight operations
+     - ``gonogo_clean``, ``random``, ``long_element``
+     - small, multi3, multi2
+   * - A pause element pair against retention faults
+     - ``retention``
+     - small, multi3
+   * - Read latency 1 and 2 in one build
+     - every test
+     - multi3, multi2
+   * - Repair with rows only, IOs only, both, and an unrepairable memory
+     - ``repair_parallel``, ``repair_serial``, ``multibit``, ``spare_row_bad``
+     - small, multi3, multi2
+   * - A word with more failing bits than spare IOs, and every analyzer failing
+     - ``multibit``, ``random``
+     - small, multi3
+   * - A faulty spare row, spare IO, both and all, with another round
+     - ``spare_row_bad``, ``spare_io_bad``, ``spare_both_bad``, ``spare_all_bad``
+     - small, multi3, multi2
+   * - A retest fail that marks no spare, ending ``RETEST_FAILED``
+     - ``retest_failed``
+     - small, multi3
+   * - Each ``CFG_ERROR`` cause in a refused start
+     - ``cfg_refused``
+     - small, multi3
+   * - A start ignored as busy from each source, in *E* - 1 and served in *E*
+     - ``start_busy``, ``start_chain``
+     - small
+   * - APB start and ``sm_start`` in one cycle, and a start lost to an abort while busy
+     - ``start_tie``, ``reset_meet``
+     - small
+   * - An abort arbitrated in *R* + 2 and *R* + 3, accepted and refused
+     - ``abort_early``
+     - small, multi2
+   * - An abort in a pass, a pause, after the last slot, between passes, in a
+       retest and in a later round
+     - ``abort_pass``, ``abort_pause``, ``abort_gap``, ``abort_switch``,
+       ``abort_retest``, ``abort_round``
+     - small, multi3
+   * - An abort in *E* - 1 of a go/no-go and a repair session
+     - ``abort_last_cycle``, ``abort_end_repair_reset``
+     - small
+   * - A second abort during the drain, and an abort while idle
+     - ``abort_meet``, ``abort_idle``
+     - small
+   * - The fail log full with drops, same-cycle fails, and pops that meet a take
+     - ``log_full``, ``log_pop``, ``log_meet``
+     - small, multi3, soc
+   * - ``repair_rst_n`` in mid-session, in an abort's drain and at the commit edge
+     - ``repair_reset_mid``, ``abort_repair_reset``, ``reset_meet``
+     - small
+   * - ``rst_n`` in a pass, after the last slot, in an abort's drain and in *E* - 1
+       of a repair session
+     - ``reset_mid``, ``reset_drain``, ``reset_meet``, ``reset_commit``
+     - small, multi3
+   * - An APB access in the first cycle after each reset
+     - ``reset_access``, ``reset_mid``
+     - small
+   * - Writes refused under ``LOCK`` and while busy, and a W1C meeting its event
+     - ``lock``, ``busy_writes``, ``staging_meet``, ``irq_meet``
+     - small
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the SRAM BIST block are in
+``rtl/mbist/checkers/rlb_mbist_*_cover.sv``, one file per unit, bound like the
+block's checkers. ``make coverage`` counts them in the small, multi3 and multi2
+builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Event
+   * - ``rlb_mbist_ctrl_cover.c_sm_start_beats_apb_start``, ``c_apb_start_busy``,
+       ``c_sm_start_busy``, ``c_start_lost_to_abort``
+     - starts that meet each other, a busy block or an abort
+   * - ``c_idle_abort``, ``c_idle_abort_with_start``
+     - abort of an idle block, alone and with a start
+   * - ``c_start_in_last_busy_cycle``, ``c_start_as_done_rises``, ``c_start_after_abort``
+     - start arbitrated in *E* - 1, in *E*, and in *Q* + 3 + ``MAX_RL``
+   * - ``c_abort_in_check``, ``c_abort_before_begin``, ``c_abort_meets_refusal``
+     - abort arbitrated in *R* + 2, and in *R* + 3 of an accepted and a refused start
+   * - ``c_abort_in_pass``, ``c_abort_after_last_slot``, ``c_abort_between_passes``
+     - abort in the slots of a pass, between *Z* and *D*, and in *D* + 1
+   * - ``c_abort_in_retest``, ``c_abort_in_later_round``, ``c_abort_in_last_busy_cycle``,
+       ``c_abort_during_drain``
+     - abort in a retest pass, in round 1 or later, in *E* - 1, and a second abort
+       during a drain
+   * - ``c_cfg_error_mem_select`` to ``c_cfg_error_no_read`` (five points)
+     - each ``CFG_ERROR`` cause in a refused start
+   * - ``c_gonogo_parallel_end``, ``c_gonogo_serial_end``, ``c_repair_parallel_end``,
+       ``c_repair_serial_end``, ``c_fast_row_end``, ``c_sm_missed_end``
+     - normal session ends of each kind, with ``FAST_ROW``, and with ``SM_MISSED``
+   * - ``c_parallel_pass_of_several``, ``c_analysis_in_later_round``
+     - a pass of two or more memories, and an analysis pass in round 1 or later
+   * - ``c_mem_clean_after_repair``, ``c_mem_failed``, ``c_mem_not_tested_beside_tested``
+     - memory states ``CLEAN`` in a repair session, ``FAILED``, and ``NOT_TESTED``
+       beside a tested memory
+   * - ``c_mem_repaired_rows_only``, ``c_mem_repaired_ios_only``,
+       ``c_mem_repaired_rows_and_ios``, ``c_mem_repaired_after_bad_spare``
+     - ``REPAIRED`` with each spare mix, and after a spare was marked bad
+   * - ``c_mem_unrepairable``, ``c_mem_retest_failed``
+     - the two rejected states
+   * - ``c_reset_in_pass``, ``c_reset_after_last_slot``, ``c_reset_in_last_busy_cycle``,
+       ``c_reset_meets_commit``, ``c_reset_during_drain``
+     - ``rst_n`` falling in a pass, after its last slot, in *E* - 1, at a commit, and
+       in an abort's drain
+   * - ``rlb_mbist_seq_cover.c_background_solid`` to ``c_background_bit_index``
+       (five points)
+     - operations under each background kind
+   * - ``c_pause_slot``, ``c_descending_operation``, ``c_eighth_operation``
+     - a pause slot, a descending operation, and operation 7 of an element
+   * - ``c_halt_in_march_element``, ``c_halt_in_pause_element``
+     - the abort halt in a March element and in a pause element
+   * - ``rlb_mbist_port_cover.c_read_latency_1``, ``c_read_latency_2``
+     - reads compared at each read latency
+   * - ``c_idle_beyond_own_words``, ``c_flush_with_read_in_flight``
+     - a memory idle at steps beyond its words, and an abort discarding reads
+   * - ``c_retest_marks_row``, ``c_retest_marks_io``, ``c_retest_marks_nothing``
+     - retest fails that mark a spare row, a spare IO, and nothing
+   * - ``rlb_mbist_log_cover.c_log_fills``, ``c_drop_when_full``, ``c_drop_same_cycle``
+     - the 16th entry taken, an event dropped by a full log, and by a same-cycle fail
+   * - ``c_pop_meets_take``, ``c_pop_last_meets_take``, ``c_pop_full_meets_event``,
+       ``c_pop_empty``
+     - pops that meet a take, with one entry, with the log full, and on an empty log
+   * - ``rlb_mbist_bira_cover.c_multibit_word``, ``c_word_needs_row``
+     - a fail word of several bits, and of more bits than the spare IOs
+   * - ``c_analysis_with_bad_spare``, ``c_analysis_with_no_good_spare``
+     - analysis started with fewer good spares than built, and with none
+   * - ``c_some_analyzers_failed``, ``c_every_analyzer_failed``
+     - analysis with some and with every analyzer failed, on a memory with spares
+   * - ``rlb_mbist_regfile_cover.c_repair_reset_busy``, ``c_repair_reset_meets_commit``
+     - ``repair_rst_n`` low while busy and at the commit edge
+   * - ``c_repair_access_in_reset``, ``c_repair_access_after_reset``, ``c_access_after_reset``
+     - a repair register access refused in ``repair_rst_n``, and accesses whose setup
+       phase is in the first cycle after ``repair_rst_n`` and after ``rst_n``
+   * - ``c_ctrl_write_locked``, ``c_guarded_write_busy``, ``c_irq_clear_meets_event``
+     - ``CTRL`` write under ``LOCK``, a staging or repair write while busy, and a W1C
+       meeting its event
+
 Mutation testing
 ~~~~~~~~~~~~~~~~
 
@@ -807,3 +1002,65 @@ with the block's table and unit folder, half in control logic. Each row is
 applied to its own copy of ``rtl/`` under ``build/mbist_mutants/`` and never
 to the design. A row whose mutant survives is proved equivalent by eqy
 (``dv/mutants/<row>.eqy``) or waived with its reason, at most two.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+The block's proofs run with the LBIST proofs in ``make formal``, from reset at
+their smallest sizes. They read internal state of the units they name, and the
+controller's inputs of the register file are left free, so they prove more
+than the controller can ask for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Proof
+     - Property
+     - Size and engine
+   * - ``mbist_fail_log``
+     - every logged event leaves the log in arrival order, none is lost or
+       duplicated while the log has room, ``LOG_COUNT`` and ``LOG_DROPPED``
+       follow the specification, and the head reads zero while the log is
+       empty
+     - fail log with two and three memories, k-induction with a base case of
+       6 steps
+   * - ``mbist_apb``
+     - one wait state, ``pslverr`` only with ``pready``, the refusal rules
+       with the register map decoded apart from the design, a refused write
+       changes nothing and sends no command, and the repair registers change
+       only by ``repair_rst_n``, a commit or an accepted write
+     - register file with one memory and with two mixed memories,
+       k-induction of depth 4
+   * - ``mbist_pins``
+     - every access falls inside test mode and at least two cycles after
+       ``mem_test_en`` rises, test mode lasts until the last read word is
+       sampled, an unselected memory never enters test mode, and outside test
+       mode the repair outputs equal the repair registers of the cycle before
+       and change only with no read in flight, with either reset falling in
+       any cycle
+     - whole top with one 2 x 1 x 4 memory, and with two memories of read
+       latency 1 and 2, ``abc pdr``
+
+Each proof was shown to fail on a deliberate fault in a copy of its unit: the
+fail log's head taken from the wrong entry, a refusal rule left out of the
+register file's guard, and the repair outputs switched on the port's own test
+flop instead of the controller's. When ``abc pdr`` fails, sby's conversion of
+its trace stops with an error, so ``mbist_pins`` then ends in ERROR with no
+trace, and a bounded run of the same harness gives one.
+
+Gate level
+~~~~~~~~~~
+
+``make gate-test-mbist_small`` runs the small build's netlist from ``make
+synth-mbist_small`` under the top-level testbench in Verilator, with the tests
+``repair_parallel``, ``gonogo_faults`` and ``reset_mid`` (``GATE_MBIST_TESTS``)
+and without the bound checkers, whose units the flat netlist no longer has.
+Verilator 5.052 evaluates the platform's UDP flop model out of order in this
+netlist, where a three-flop pipeline lost a stage, so its build takes the flop
+model of ``dv/gate/rlb_gate_dff.sv`` instead. In Icarus Verilog, with the
+platform's own flop model, the netlist leaves reset from X with every control
+and repair output known and at its reset value, and the status registers and
+the head of the empty fail log read their specified values while the log
+entries, which have no reset, stay unknown.
+

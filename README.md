@@ -121,8 +121,8 @@ All figures come from the make target named beside them, on the current tree.
 | Stuck-at coverage of the demonstration CUT, LBIST alone, 8,192 patterns | 96.04% of 24,864 collapsed faults (target 90%) | `make coverage-lbist` (outside CI; CI runs a 2,000-fault sample) |
 | The same with deterministic top-up (171 patterns) | 100.00% of detectable faults (target 99%) | `make coverage-topup` (outside CI; CI runs the sample flow) |
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
-| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +333.5 ps (slow corner), worst hold slack between flops and macros +33.1 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +333.5 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
+| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +287.3 ps (slow corner), worst hold slack between flops and macros +33.1 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +287.3 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
 | Small-build netlist and large-build netlist at 256 chains, with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values on both; every control output known after reset from X on both | `make gate-test` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 987 of 988 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
@@ -202,6 +202,8 @@ block, and it uses none of the LBIST block's units.
 | `doc/mbist_interface.rst` | ports, registers, pass and session timeline, repair analysis |
 | `doc/mbist_design.rst` | units and their interface contracts |
 | `doc/design_review.rst` | review findings of the plan and the specification (section SRAM BIST engine) |
+| `doc/verification.rst` | test plan, cover points, coverage, proofs and gate-level checks (section SRAM BIST engine) |
+| `doc/synthesis.rst` | synthesis and layout figures (sections SRAM BIST engine and Layout) |
 | `doc/known_issues.rst` | open targets and weaknesses (section SRAM BIST engine) |
 
 ### Measured results
@@ -209,18 +211,22 @@ block, and it uses none of the LBIST block's units.
 | Result | Figure | Make target |
 | --- | --- | --- |
 | Reference-model self-test (hand-worked cycle numbers, address orders, backgrounds, MB2 and MB4 cases, 4,500 random fail maps against the search) | 539 of 539 checks pass | `make mbist-model-test` |
-| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers bound) | 80 of 80 pass | `make mbist-top-test` |
-| Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 671 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
+| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 103 of 103 pass | `make mbist-top-test` |
+| Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 748 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
 | Repair analysis, 10,000 random maps per spare configuration (0 to 2 rows by 0 to 2 IOs, 64-bit and 39-bit words), with all spares good and with faulty spares | 360,000 maps, 80,559 repairable: 0 misses, 0 false claims, 0 solutions above the minimum | `make mbist-unit-test` |
 | Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
 | Intra-word coupling at every bit distance of the 64-bit and 39-bit memories | state coupling missed with the solid background alone and detected with the bit-index backgrounds at every distance | `make mbist-top-test` (`intraword_coupling`) |
 | Retention faults with a pause pair | detected | `make mbist-top-test` (`retention`) |
-| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +121.3 ps (slow corner), +869.6 ps between flops; hold between flops +36.7 ps (fast corner); 31,756 cells, 4,572 flops | `make synth-mbist_soc` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +310.5 ps (slow corner); hold between flops +36.7 ps; 12,707 cells, 2,199 flops | `make synth-mbist_small` (outside CI) |
+| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +529.5 ps (slow corner), +933.3 ps between flops; hold between flops +36.7 ps (fast corner); 31,730 cells, 4,572 flops | `make synth-mbist_soc` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +575.8 ps (slow corner); hold between flops +36.7 ps; 13,081 cells, 2,199 flops | `make synth-mbist_small` (outside CI) |
+| Line and branch coverage of `rtl/mbist` from the small, multi3 and multi2 builds' tests, with the listed exclusions | 1,012 of 1,012 lines, 785 of 785 branch arms (target 90% each) | `make coverage` (`mbist-coverage`) |
+| Test-plan cover points | 84 of 84 hit | `make coverage` (`mbist-coverage`) |
+| Formal proofs at small sizes (fail log order and counts, APB refusal rules, memory pins and repair outputs) | 3 of 3 proved unbounded, each at two sizes | `make formal` (`mbist_*`) |
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons; one more row left the table because its mutant does not build | `make mbist-mutants` |
+| Small build's netlist: `repair_parallel`, `gonogo_faults` and `reset_mid` against the model from random flop values, and reset from X | all pass; every control and repair output known after reset from X | `make gate-test-mbist_small` (outside CI) |
 
-Coverage, formal proofs, layout and gate-level checks of this block have not
-been run yet, as `doc/known_issues.rst` lists.
+The SoC build has not been laid out or simulated at gate level, as
+`doc/known_issues.rst` lists.
 
 ## Release 1.0
 
