@@ -533,8 +533,9 @@ document.
        block's own register clock pins (``-reference_pin``), which differs per
        corner, with a 60 ps skew allowance on the side that makes each check
        harder.
-     - ``make pnr-large_256`` and ``make pnr-small``: hold at both corners
-       on every output.
+     - The flow calls of ``make pnr-small`` and ``make pnr-mbist_small``:
+       hold met at both corners on every output. ``make pnr-large_256`` with
+       these constraints stopped after global route (known issues).
    * - PT2
      - ``set_output_delay -min 10`` credits the path with 10 ps instead of
        charging the far flop's 10 ps hold, so every output's hold requirement
@@ -559,15 +560,16 @@ document.
        effect.
      - Medium
      - With PT1 fixed the margin is 30 ps, ten above release 1.0's.
-     - The same runs: hold buffers after the clock tree and after global
-       route.
+     - The same runs: 1,326 and 830 hold buffers after the clock tree and
+       none after global route.
    * - PT5
      - The SRAM BIST constraints took the LBIST small build's latency, which
        a smaller block's shallower tree would not reach, so its outputs would
        have missed hold at the fast corner by more than the large build's.
      - High
      - The SRAM BIST constraints use the same reference-pin model.
-     - ``make pnr-mbist_small``.
+     - ``make pnr-mbist_small``: hold +26.6 ps at ``BC`` on a ``prdata``
+       output.
    * - PT6
      - ``cut_clk_en`` is captured by the CUT's clock gates, which sit near the
        root of the CUT's tree, so its setup at a gate can lose up to the

@@ -14,23 +14,23 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Layout of the large build at 256 chains
-     - With the ports timed against the port clock, ``make pnr-large_256``
-       routes every net with no router violation and meets setup at both
-       corners (+152.4 ps at ``WC``, +318.2 ps at ``BC``) and hold at ``WC``
-       (+71.6 ps), but misses hold at ``BC`` by 23.7 ps on the output ports
-       (``prdata`` and ``chan_out`` among them). The port clock's 370 ps
-       maximum latency is the slow corner's insertion delay, and it is applied
-       at the fast corner too, where the block's own clock arrives after about
-       180 ps, so an output must be delayed by about 200 ps there. The hold
-       repair added 3,838 buffers after the clock tree and 911 after global
-       route. The run stopped at the target's three-hour limit in the flow's
-       final report step, so that step and ``syn/pnr_report.tcl`` were run by
-       hand on its result. This is one run with the new constraints. A port
-       latency taken per corner (``-reference_pin`` on a clock-tree leaf) or a
-       larger hold margin for this build would be the next try. Before the
-       port clock, two runs stopped in the clock-tree stage behind 6,872 hold
-       buffers. The large build at full size is synthesized and timed only
-       (``make synth-large``).
+     - Not met by a layout run with the constraints of this tree. The first
+       run of ``make pnr-large_256``, with the earlier port model (a virtual
+       clock at a fixed 200 ps to 370 ps latency, which held the fast
+       corner's outputs until 370 ps), routes every net with no router
+       violation and meets setup at both corners, but misses hold at ``BC``
+       by 23.7 ps on output ports. That routed layout, timed by hand in
+       OpenSTA with the constraints of this tree, meets every check (worst
+       setup +73.9 ps at ``WC``, worst hold +32.9 ps at ``BC``), but it was
+       not produced with them. The second run, with them, reached global route
+       with every check met on the global route's parasitics (3,473 hold
+       buffers, setup +95.6 ps) and was stopped before its detailed route,
+       which could not share the machine with the small build's. The clock
+       skew of that run's tree at global route, 63.0 ps, is above the 60 ps
+       allowance of the port constraints, so a routed tree of that skew would
+       leave a far-end flop up to 3 ps outside the window that the
+       constraints assume. The large build at full size is synthesized and
+       timed only (``make synth-large``).
    * - Size of the large build
      - ``make synth-large`` maps the large build to 66,479 cells, above the
        plan's estimate of 30,000 to 40,000. The signature history and the
@@ -191,10 +191,18 @@ are its open targets and weaknesses.
    * - Item
      - Description
      - Corruption or hang
-   * - Coverage, proofs and layout
-     - Not yet run for this block. ``make coverage`` and ``make formal`` cover
-       the LBIST block only, and ``make pnr`` has no SRAM BIST build.
-     - Not yet measured.
+   * - Layout and proofs
+     - ``make pnr-mbist_small`` lays out the small build only. The SoC build
+       is synthesized and timed only (``make synth-mbist_soc``), so its reset
+       paths through the APB refusal (design review, PT7) and its hold at the ports are not
+       measured after routing. The 60 ps skew allowance of the port
+       constraints is the LBIST block's figure, and the small build's own tree
+       measured 21.3 ps. Some properties of the block's proofs have no
+       concurrent assertion in simulation: the two-cycle lead before a
+       memory's first access, test mode held until the last read word, an
+       unselected memory kept out of test mode, the ``ID`` read, and a
+       refused write leaving staging, ``IRQ_ENABLE`` and ``LOCK`` alone.
+     - Not yet measured for the SoC build.
    * - Gate-level checks
      - ``make gate-test-mbist_small`` runs the small build's netlist only, for
        three tests and one seed, with zero-delay cell models and without the

@@ -550,8 +550,9 @@ the small build.
 Layout
 ~~~~~~
 
-``make pnr`` takes two builds through the stock flow to a routed and
-extracted layout, from the same ``syn/config.mk`` and ``syn/constraint.sdc``:
+``make pnr`` takes three builds through the stock flow to a routed and
+extracted layout, from the same ``syn/config.mk``, with the block's own
+constraints:
 
 .. list-table::
    :header-rows: 1
@@ -567,13 +568,17 @@ extracted layout, from the same ``syn/config.mk`` and ``syn/constraint.sdc``:
      - the large build at 256 chains
      - keeps the 16 channels, the 64-stage ring and PRPG, the 64-bit MISR,
        the 32 groups, the history and one ``fakeram7_64x256`` mask-table
-       macro, at about 45,000 cells instead of 66,479
+       macro, at about 48,000 cells instead of 66,479
+   * - ``make pnr-mbist_small``
+     - the small SRAM BIST build
+     - the block's one build small enough to lay out beside the others
 
 The core is placed at 50% utilization (40% for the large build at 256 chains)
-with a placement density of 0.60, and the flow repairs hold with a 20 ps
-margin after the clock tree. ``syn/pnr_report.tcl`` then loads the final
-layout with its extracted parasitics and the propagated clock. It counts the
-signal nets without a route, takes the router's violation count from the
+with a placement density of 0.60, and the flow repairs hold with a 30 ps
+margin after the clock tree and again after global route. The target stops the
+flow after six hours (``PNR_TIMEOUT``). ``syn/pnr_report.tcl`` then loads the
+final layout with its extracted parasitics and the propagated clock. It counts
+the signal nets without a route, takes the router's violation count from the
 detailed-route metrics, and times setup and hold at both corners. It fails on
 a missing report or metric, an unrouted net, a router violation or a negative
 slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
@@ -581,67 +586,87 @@ slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 31 23 23 23
 
    * - Figure
      - Small build
-     - Large build at 256 chains
+     - Large build at 256 chains, first run
+     - Small SRAM BIST build
    * - Standard cells, without fill and tap cells
-     - 43,134
+     - 42,237
      - 47,259
+     - 13,413
    * - Cell area
-     - 6,763.6 um\ :sup:`2`
+     - 6,695.7 um\ :sup:`2`
      - 8,318.9 um\ :sup:`2`
+     - 1,891.7 um\ :sup:`2`
    * - Die area
      - 13,426.1 um\ :sup:`2`
      - 20,147.5 um\ :sup:`2`
+     - 3,817.8 um\ :sup:`2`
    * - Unrouted nets
+     - 0
      - 0
      - 0
    * - Router DRC violations
      - 0
      - 0
+     - 0
    * - Hold buffers added by the repair
-     - (not counted in that run)
+     - 1,326 after the clock tree, none after global route
      - 3,838 after the clock tree, 911 after global route
+     - 830 after the clock tree, none after global route
    * - Worst setup slack, slow corner (``WC``)
-     - +203.7 ps
+     - +92.4 ps
      - +152.4 ps
+     - +256.1 ps
    * - Worst setup slack, fast corner (``BC``)
-     - +533.6 ps
+     - +253.8 ps
      - +318.2 ps
+     - +546.0 ps
    * - Worst hold slack, slow corner (``WC``)
-     - +87.6 ps
+     - +84.2 ps
      - +71.6 ps
+     - +63.1 ps
    * - Worst hold slack, fast corner (``BC``)
-     - +41.2 ps
+     - +24.2 ps
      - -23.7 ps (not met)
+     - +26.6 ps
 
-The small build's figures come from ``make pnr-small`` on eight cores. The
-flow took 3,225 s, most of it in the detailed router, which needed 5
-iterations (13,880 violations after the first). Every timing figure is met
-with no exception. The clock tree adds 769 buffers and 188 inverters, and
-timing repair 3,776 buffers, most of them hold buffers behind the inputs. An
-earlier run on the RTL before this release's last changes gave the same
-picture (+213.6 ps setup at ``WC``, +38.0 ps hold at ``BC``).
+The small build and the small SRAM BIST build were laid out with the
+constraints of this tree, and every figure is met with no timing exception.
+The small build's worst setup path is ``cut_clk_en`` into the CUT's clock
+gates, whose setup takes the tree's insertion delay, and its worst hold path at
+``BC`` is a ``chain_si`` output. The SRAM BIST build's worst setup path runs
+from ``repair_rst_n`` through the APB refusal into the fail log's head, and its
+worst hold path is a ``prdata`` output. Its own clock tree arrives after 151.2
+ps to 172.5 ps at ``WC`` and 84.7 ps to 99.7 ps at ``BC`` (skew 21.3 ps and 15.1
+ps), well inside the 60 ps allowance. The SRAM BIST figures come from ``make
+pnr-mbist_small`` on two cores (5,060 s). The small build's come from the flow
+calls of ``make pnr-small`` and ``syn/pnr_report.tcl``, run by stage so that
+its detailed route did not overlap another build's, on eight cores of a machine
+that also ran the CI checks. The flow took 8,514 s, of which the detailed
+router took 84 minutes for four iterations (10,763 violations after the first)
+with a peak of 15.5 GB.
 
-The small build's column was measured at the constraints of release 1.0,
-before the port clock.
-
-The large build at 256 chains was laid out once with the port clock, on six
-cores of a machine shared with other runs. The detailed router needed about two
-hours and reached zero violations. ``make pnr-large_256`` stopped at its
-three-hour limit in the flow's final report step, so that step and
-``syn/pnr_report.tcl`` were run by hand on its result with the same flow
-configuration, and the column above comes from them. Every net is routed, with
-no router violation, and setup is met at both corners, but hold at ``BC`` misses
-by 23.7 ps on output ports such as ``prdata[31]`` and ``chan_out[3]``. There the
-block's own clock arrives after about 180 ps, while the port clock keeps its
-370 ps maximum latency, which was measured at the slow corner, so each output
-needs about 200 ps of delay at the fast corner and the repair left it about 24
-ps short after routing. Before the port clock, two runs of this build stopped
-in the clock-tree stage behind 6,872 hold buffers. The known issues list the
-miss.
+The large build's column is its first run, with the earlier port model (a
+virtual clock at a fixed latency of 200 ps to 370 ps) and a 20 ps hold margin.
+Every net is routed with no router violation and setup is met at both
+corners, but hold at ``BC`` misses by 23.7 ps on output ports such as
+``prdata[31]`` and ``chan_out[3]``, whose eight hold buffers were sized against
+the fixed latency. That run stopped at the target's earlier three-hour limit in
+the flow's final report step, so that step and ``syn/pnr_report.tcl`` were run
+by hand on its result. Timed again with the constraints of this tree, on the
+same routed layout and parasitics in OpenSTA (by hand, not a make target), it
+meets setup by +73.9 ps at ``WC`` (``cut_clk_en``) and +243.8 ps at ``BC``, and
+hold by +71.6 ps at ``WC`` and +32.9 ps at ``BC``. A second run with the
+constraints of this tree reached global route: 3,261 hold buffers after the
+clock tree and 212 after global route, 95.6 ps of setup slack and the 30 ps
+hold margin on the global route's parasitics, and a clock skew of 63.0 ps
+there. Its detailed route, about an hour and 16 GB, could not run beside the
+small build's and was not started. The known issues list the miss. Before the
+port constraints changed, two runs of this build stopped in the clock-tree
+stage behind 6,872 hold buffers.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

@@ -94,14 +94,17 @@ the four-state masking check in Icarus Verilog, the encoding rate), Yosys
 elaboration of every build, line, branch and cover-point coverage of the test
 runs, the SymbiYosys proofs and the mutants, and ends with a line
 `N passed, N failed`. The same groups run the SRAM BIST block's lint,
-elaboration, tests and mutants, which `make mbist-lint`, `make mbist-elab`,
-`make mbist-test` and `make mbist-mutants` run alone. `make lint`, `make test`,
-`make elab`, `make coverage`, `make formal` and `make mutants` run one group,
-and `make coverage` reads the data that the last `make test` left. `.ci/run`
+elaboration, tests, coverage, proofs and mutants, which `make mbist-lint`,
+`make mbist-elab`, `make mbist-test`, `make mbist-coverage`, `make formal-mbist_*`
+and `make mbist-mutants` run alone. `make lint`, `make test`, `make elab`,
+`make coverage`, `make formal` and `make mutants` run one group. `make coverage`
+reads the LBIST data that the last `make test` left and builds and runs the SRAM
+BIST block's coverage runs itself. `.ci/run`
 installs the Python packages into a virtual environment under `build/` and
 calls `make ci`. `make synth` and `make pnr` (outside CI) need the OpenROAD flow
 scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs Icarus Verilog
-and the netlists of `make synth-small` and `make synth-large_256`.
+and the netlists of `make synth-small`, `make synth-large_256` and
+`make synth-mbist_small`.
 
 ## Measured results
 
@@ -128,16 +131,16 @@ All figures come from the make target named beside them, on the current tree.
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
-| Small build laid out at 533 MHz in ASAP7, at the constraints of release 1.0 (before the port clock) | 43,134 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations; setup slack +203.7 ps (slow corner) and +533.6 ps (fast), hold slack +87.6 ps (slow) and +41.2 ps (fast) | `make pnr-small` (outside CI) |
-| Large build at 256 chains laid out at 533 MHz in ASAP7, ports against the port clock | 47,259 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 4,749 hold buffers; setup slack +152.4 ps (slow corner) and +318.2 ps (fast), hold slack +71.6 ps (slow) and -23.7 ps (fast): hold not met at the fast corner | `make pnr-large_256` (outside CI; its final report step and `syn/pnr_report.tcl` were run by hand after the target's three-hour limit) |
+| Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 42,237 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations, 1,326 hold buffers; setup slack +92.4 ps (slow corner) and +253.8 ps (fast), hold slack +84.2 ps (slow) and +24.2 ps (fast) | the flow calls of `make pnr-small`, run by stage (outside CI) |
+| Large build at 256 chains laid out at 533 MHz in ASAP7, first run, ports against a virtual clock at a fixed latency | 47,259 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 4,749 hold buffers; setup slack +152.4 ps (slow corner) and +318.2 ps (fast), hold slack +71.6 ps (slow) and -23.7 ps (fast): hold not met at the fast corner. No layout run with the current constraints has finished (known issues) | `make pnr-large_256` (outside CI; its final report step and `syn/pnr_report.tcl` were run by hand after the target's earlier three-hour limit) |
 
 The small build is laid out whole. The large build, at 66,479 cells, is past
 the 40,000 cells at which a layout may run at reduced sizes, so `make pnr` takes
 it at 256 chains with its 16 channels, 64-bit PRPG, ring and MISR, 32 groups,
-history and one mask-table macro. The ports are now timed against a virtual
-clock at the block's insertion delay (`doc/synthesis.rst`), and with it that
-layout routes cleanly and meets setup but misses hold at the fast corner by
-23.7 ps, as `doc/known_issues.rst` lists. `doc/synthesis.rst` gives the constraints,
+history and one mask-table macro. Its one finished layout predates the current
+port constraints and misses hold at the fast corner by 23.7 ps, and a run with
+the current constraints was stopped after global route, as `doc/known_issues.rst`
+lists. `doc/synthesis.rst` gives the constraints,
 the worst paths and the layout, and `doc/coverage.rst` the demonstration CUT and
 its fault simulation.
 
@@ -224,6 +227,7 @@ block, and it uses none of the LBIST block's units.
 | Formal proofs at small sizes (fail log order and counts, APB refusal rules, memory pins and repair outputs) | 3 of 3 proved unbounded, each at two sizes | `make formal` (`mbist_*`) |
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons; one more row left the table because its mutant does not build | `make mbist-mutants` |
 | Small build's netlist: `repair_parallel`, `gonogo_faults` and `reset_mid` against the model from random flop values, and reset from X | all pass; every control and repair output known after reset from X | `make gate-test-mbist_small` (outside CI) |
+| Small build laid out at 533 MHz in ASAP7 | 13,413 cells, 3,817.8 um² die, 0 unrouted nets, 0 router DRC violations, 830 hold buffers; setup slack +256.1 ps (slow corner) and +546.0 ps (fast), hold slack +63.1 ps (slow) and +26.6 ps (fast) | `make pnr-mbist_small` (outside CI) |
 
 The SoC build has not been laid out or simulated at gate level, as
 `doc/known_issues.rst` lists.
@@ -241,12 +245,15 @@ run and pass. These were not met or not run:
   stage (known issues), and any layout of the large build at full size;
 - gate-level simulation of the large build's netlist.
 
-Since release 1.0 every port is timed against a virtual clock at the block's own
-insertion delay. With those constraints `make synth` passes for both builds, and
-`make gate-test` passes on the small build's netlist and on the large build's
-netlist at 256 chains. `make pnr-large_256` routes every net with no router
-violation and meets setup at both corners, but misses hold at the fast corner by
-23.7 ps (known issues). `make pnr-small` with them had not finished when these
-figures were written, so its figures above are those of release 1.0. The large
-build at full size is synthesized and timed only. The SRAM BIST engine is not
-part of release 1.0.
+Since release 1.0 every port delay is taken from the clock arrival at one of
+the block's own register clock pins, with a 60 ps skew allowance, and the
+minimum output delays charge the far end's hold time instead of crediting it.
+With those constraints `make synth` passes for both builds, and the small
+build's layout (the flow calls of `make pnr-small`) routes every net with no
+router violation and meets setup and hold at both corners. `make gate-test`
+passes on the small build's netlist and on the large build's netlist at 256
+chains. The large build at 256 chains has no finished layout with these
+constraints: its first run, with a fixed-latency port clock, missed hold at the
+fast corner by 23.7 ps, and its second run was stopped after global route
+(known issues). The large build at full size is synthesized and timed only. The
+SRAM BIST engine is not part of release 1.0.
