@@ -1,4 +1,4 @@
-# Layout of the small build, the large build at 256 chains and the small SRAM BIST build, outside CI
+# Layouts of the small, the large at 256 chains and the small SRAM BIST builds, outside CI
 
 PNR_DIR := build/pnr
 PNR_BUILDS := small large_256 mbist_small
