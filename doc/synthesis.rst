@@ -116,9 +116,12 @@ register clock pins (``-reference_pin`` on the clock pin of the ``done`` flop),
 which the propagated clock gives at each corner. A far-end flop can sit
 anywhere in the tree, so a skew allowance of 60 ps is added on the side that
 makes each check harder: to the budget of every maximum delay, and subtracted
-from every minimum delay. The routed large build at 256 chains has a skew of
-51.6 ps at the slow corner and 36.6 ps at the fast corner, and the small build
-30.8 ps and 24.1 ps after global route. A clock gate sits near the root of the
+from every minimum delay. Read with ``report_clock_latency`` from earlier runs
+of ``make pnr-large_256`` and ``make pnr-small``, the routed large build at 256
+chains has a skew of 51.6 ps at the slow corner and 36.6 ps at the fast corner,
+and the small build 30.8 ps and 24.1 ps after global route. The flow's own
+report gives 63.0 ps after global route in the large build's second run, which
+the known issues list. A clock gate sits near the root of the
 CUT's tree and can see the edge up to the whole insertion delay before the
 leaves, so the setup of ``cut_clk_en`` takes 360 ps of insertion delay in
 place of the skew (356.3 ps at the slow corner in the large build at 256
