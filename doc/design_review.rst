@@ -535,7 +535,7 @@ document.
        harder.
      - The flow calls of ``make pnr-small`` and ``make pnr-mbist_small``:
        hold met at both corners on every output. ``make pnr-large_256`` with
-       these constraints stopped after global route (known issues).
+       these constraints had not finished its detailed route (known issues).
    * - PT2
      - ``set_output_delay -min 10`` credits the path with 10 ps instead of
        charging the far flop's 10 ps hold, so every output's hold requirement

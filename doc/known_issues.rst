@@ -24,8 +24,9 @@ Targets not yet met or measured
        setup +73.9 ps at ``WC``, worst hold +32.9 ps at ``BC``), but it was
        not produced with them. The second run, with them, reached global route
        with every check met on the global route's parasitics (3,473 hold
-       buffers, setup +95.6 ps) and was stopped before its detailed route,
-       which could not share the machine with the small build's. The clock
+       buffers, setup +95.6 ps). Its detailed route, which could not share the
+       machine with the small build's, started only after that one ended and
+       had not finished when this list was written. The clock
        skew of that run's tree at global route, 63.0 ps, is above the 60 ps
        allowance of the port constraints, so a routed tree of that skew would
        leave a far-end flop up to 3 ps outside the window that the

@@ -667,7 +667,8 @@ constraints of this tree reached global route: 3,261 hold buffers after the
 clock tree and 212 after global route, 95.6 ps of setup slack and the 30 ps
 hold margin on the global route's parasitics, and a clock skew of 63.0 ps
 there. Its detailed route, about an hour and 16 GB, could not run beside the
-small build's and was not started. The known issues list the miss. Before the
+small build's, started only after that one ended, and had not finished when
+these figures were written. The known issues list the miss. Before the
 port constraints changed, two runs of this build stopped in the clock-tree
 stage behind 6,872 hold buffers.
 

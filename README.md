@@ -139,8 +139,8 @@ the 40,000 cells at which a layout may run at reduced sizes, so `make pnr` takes
 it at 256 chains with its 16 channels, 64-bit PRPG, ring and MISR, 32 groups,
 history and one mask-table macro. Its one finished layout predates the current
 port constraints and misses hold at the fast corner by 23.7 ps, and a run with
-the current constraints was stopped after global route, as `doc/known_issues.rst`
-lists. `doc/synthesis.rst` gives the constraints,
+the current constraints had not finished its detailed route when this was
+written, as `doc/known_issues.rst` lists. `doc/synthesis.rst` gives the constraints,
 the worst paths and the layout, and `doc/coverage.rst` the demonstration CUT and
 its fault simulation.
 
@@ -254,6 +254,6 @@ router violation and meets setup and hold at both corners. `make gate-test`
 passes on the small build's netlist and on the large build's netlist at 256
 chains. The large build at 256 chains has no finished layout with these
 constraints: its first run, with a fixed-latency port clock, missed hold at the
-fast corner by 23.7 ps, and its second run was stopped after global route
-(known issues). The large build at full size is synthesized and timed only. The
+fast corner by 23.7 ps, and its second run had not finished its detailed route
+when this was written (known issues). The large build at full size is synthesized and timed only. The
 SRAM BIST engine is not part of release 1.0.
