@@ -83,9 +83,6 @@ mbist-coverage-build:
 # Run the tests two at a time, each into its own data file
 mbist-coverage-run: mbist-coverage-build
 	@mkdir -p $(MBIST_COVERAGE_DATA) && rm -f $(MBIST_COVERAGE_DATA)/*.dat
-	@echo "$(MBIST_COVERAGE_RUNS)" | xargs -n 4 | xargs -P $(MBIST_COVERAGE_JOBS) -L 1 sh -c \
-	  'known=""; [ "$$3" = known ] && known=--known; \
-	  out=$$($(CHECK) $$known mbist-coverage-$$0-$$1-$$2 timeout $(MBIST_TB_TIMEOUT) \
-	  $(MBIST_COVERAGE_BUILD)/tb/$$0/Vtb_mbist_top +test=$$1 +seed=$$2 +build=$$0 \
-	  $(MBIST_TB_RANDOM_INIT) +verilator+coverage+file+$(MBIST_COVERAGE_DATA)/top-$$0-$$1-$$2.dat); \
-	  echo "$$out"'
+	@echo "$(MBIST_COVERAGE_RUNS)" | xargs -n 4 | $(call mbist_tb_run,mbist-coverage,\
+	  $(MBIST_COVERAGE_BUILD)/tb,$(MBIST_COVERAGE_JOBS),\
+	  +verilator+coverage+file+$(MBIST_COVERAGE_DATA)/top-$$0-$$1-$$2.dat)

@@ -43,6 +43,10 @@ package rlb_mbist_tb_pkg;
   // STATUS and IRQ_STATUS bits
   localparam int ST_SM_MISSED = 7;
   localparam int IRQ_START_IGNORED = 4;
+  localparam int IRQ_LOG_DROP = 5;
+
+  // Fail log depth
+  localparam int LOG_ENTRIES = 16;
 
   // Session configuration fields
   localparam int CFG_ANALYSIS = 8;
@@ -628,7 +632,7 @@ package rlb_mbist_tb_pkg;
     // lowest-numbered event that shows in c is taken when the log was not full in c - 1
     function void replay_step(longint c);
       bit taken = 0;
-      bit was_full = replay_log.size() >= rlb_mbist_pkg::LOG_ENTRIES;
+      bit was_full = replay_log.size() >= LOG_ENTRIES;
       bit was_empty = replay_log.size() == 0;
       replay_drop_now = 0;
       if (sess == null || !sess.pop_replay || !sess.started || sess.ended) begin
@@ -819,7 +823,7 @@ package rlb_mbist_tb_pkg;
       irq_unknown_prev = irq_unknown;
       if (in_window(c) && c >= sess.r + 2) begin
         events = 6'(mbm_irq_events(c));
-        if (sess.pop_replay) events[5] = replay_drop_now;
+        if (sess.pop_replay) events[IRQ_LOG_DROP] = replay_drop_now;
       end
       if (start_ignored_at.exists(c)) events[IRQ_START_IGNORED] = 1;
       irq_status = (irq_status & ~irq_clear_pending) | events;
@@ -850,6 +854,7 @@ package rlb_mbist_tb_pkg;
     // One clock cycle of the testbench, run in the low phase
     function void tick();
       longint c = vif.cycle;
+      bit chain_now;
       if (c > watchdog_cycles) fail($sformatf("cycle watchdog expired at cycle %0d", c));
 
       // Skip the cycles whose outputs still show the random initial state
@@ -892,24 +897,19 @@ package rlb_mbist_tb_pkg;
       // Results, interrupts and pins of this cycle
       replay_step(c);
       update_irq(c);
-      if (chain_r >= 0 && c == chain_r + 1) begin
-        // Check the last cycle of the session before the model predicts the chained start
-        if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c == sess.e) begin
-          capture_results(c);
-        end
-        check_pins(c);
-        check_top(c);
+      // Check the last cycle of the session before the model predicts a chained start
+      chain_now = chain_r >= 0 && c == chain_r + 1;
+      if (!chain_now) arbitrate(c);
+      if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c == sess.e) begin
+        capture_results(c);
+      end
+      check_pins(c);
+      check_top(c);
+      if (chain_now) begin
         chained = predict(chain_r, chain_from_sm, chain_abort_q);
         chained.pop_replay = chain_pop_replay;
         chain_r = -1;
         arbitrate(c);
-      end else begin
-        arbitrate(c);
-        if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c == sess.e) begin
-          capture_results(c);
-        end
-        check_pins(c);
-        check_top(c);
       end
 
       // Drive this cycle's inputs

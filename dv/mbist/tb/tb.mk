@@ -59,6 +59,15 @@ $(MBIST_TB_BUILD)/%/Vtb_mbist_top: $(MBIST_TB_DEPS)
 	  (tail -n 30 $(MBIST_TB_BUILD)/$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: $(MBIST_TB_DIR)/' $(MBIST_TB_BUILD)/$*/build.log
 
+# Run list rows from standard input (build, test, seed and an optional "known"
+# marker), each as the check $(1)-build-test-seed with the testbenches under $(2),
+# $(3) at a time, with the plusargs $(4), and show each run's pass lengths
+mbist_tb_run = xargs -P $(3) -L 1 sh -c \
+  'known=""; [ "$$3" = known ] && known=--known; \
+  out=$$($(CHECK) $$known $(1)-$$0-$$1-$$2 timeout $(MBIST_TB_TIMEOUT) \
+  $(2)/$$0/Vtb_mbist_top +test=$$1 +seed=$$2 +build=$$0 $(MBIST_TB_RANDOM_INIT) $(4)); \
+  echo "$$out"; grep -h "^PASS_CYCLES" build/logs/$(1)-$$0-$$1-$$2.log || true'
+
 # Build the model first, then each build in turn (each compiles on two jobs), then
 # run every line of the list: build, test, seed and an optional "known" marker
 mbist-top-test:
@@ -66,8 +75,4 @@ mbist-top-test:
 	@echo $(MBIST_TB_BUILDS) | tr ' ' '\n' | xargs -P 1 -I{} sh -c \
 	  'out=$$($(CHECK) mbist-build-{} $(MAKE) --no-print-directory \
 	  $(MBIST_TB_BUILD)/{}/Vtb_mbist_top); echo "$$out"'
-	@grep -v '^\s*\(#\|$$\)' $(MBIST_TB_LIST) | xargs -P $(MBIST_TB_JOBS) -L 1 sh -c \
-	  'known=""; [ "$$3" = known ] && known=--known; \
-	  out=$$($(CHECK) $$known mbist-$$0-$$1-$$2 timeout $(MBIST_TB_TIMEOUT) \
-	  $(MBIST_TB_BUILD)/$$0/Vtb_mbist_top +test=$$1 +seed=$$2 +build=$$0 $(MBIST_TB_RANDOM_INIT)); \
-	  echo "$$out"; grep -h "^PASS_CYCLES" build/logs/mbist-$$0-$$1-$$2.log || true'
+	@grep -v '^\s*\(#\|$$\)' $(MBIST_TB_LIST) | $(call mbist_tb_run,mbist,$(MBIST_TB_BUILD),$(MBIST_TB_JOBS))
