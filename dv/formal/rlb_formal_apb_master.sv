@@ -1,6 +1,6 @@
-// APB master assumptions for the SRAM BIST proofs
+// APB master assumptions for the proofs
 
-module rlb_mbist_formal_apb_master (
+module rlb_formal_apb_master (
     input logic        clk,
     input logic        rst_n,
     input logic        psel,
@@ -37,7 +37,7 @@ module rlb_mbist_formal_apb_master (
   assign same_transfer = paddr == paddr_prev && pwrite == pwrite_prev &&
       pwdata == pwdata_prev && pstrb == pstrb_prev;
 
-  // Follow the protocol, with the master reset by rst_n
+  // Hold each transfer from setup to completion, with the master reset by rst_n
   always_comb begin
     if (!rst_n) assume (!psel);
     if (!psel) assume (!penable);

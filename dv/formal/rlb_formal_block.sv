@@ -85,38 +85,17 @@ module rlb_formal_block #(
   always_comb assume (rst_n == initialized);
 
   // Drive the APB port by the protocol
-  logic        psel_prev;
-  logic        penable_prev;
-  logic        pready_prev;
-  logic [15:0] paddr_prev;
-  logic        pwrite_prev;
-  logic [31:0] pwdata_prev;
-  logic [ 3:0] pstrb_prev;
-
-  always_ff @(posedge clk) begin
-    psel_prev <= rst_n && psel;
-    penable_prev <= rst_n && penable;
-    pready_prev <= pready;
-    paddr_prev <= paddr;
-    pwrite_prev <= pwrite;
-    pwdata_prev <= pwdata;
-    pstrb_prev <= pstrb;
-  end
-
-  logic transfer_open;
-  logic same_transfer;
-
-  assign transfer_open = psel_prev && !(penable_prev && pready_prev);
-  assign same_transfer = paddr == paddr_prev && pwrite == pwrite_prev &&
-      pwdata == pwdata_prev && pstrb == pstrb_prev;
-
-  // Hold each transfer from setup to completion
-  always_comb begin
-    if (!rst_n) assume (!psel);
-    if (!psel) assume (!penable);
-    if (transfer_open) assume (psel && penable && same_transfer);
-    if (penable) assume (transfer_open);
-  end
+  rlb_formal_apb_master u_master (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pready(pready),
+      .paddr(paddr),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb)
+  );
 
   // Abort to idle
   if (PROVE_ABORT) begin : g_abort

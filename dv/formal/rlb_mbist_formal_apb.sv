@@ -105,7 +105,7 @@ module rlb_mbist_formal_apb
   always_comb if (!initialized) assume (!rst_n);
 
   // Drive the APB port by the protocol, the master reset with rst_n
-  rlb_mbist_formal_apb_master u_master (
+  rlb_formal_apb_master u_master (
       .clk(clk),
       .rst_n(rst_n),
       .psel(psel),

@@ -108,7 +108,7 @@ module rlb_mbist_formal_pins
   always_comb if (!initialized) assume (!rst_n && !repair_rst_n);
 
   // Drive the APB port by the protocol, the master reset with rst_n
-  rlb_mbist_formal_apb_master u_master (
+  rlb_formal_apb_master u_master (
       .clk(clk),
       .rst_n(rst_n),
       .psel(psel),
