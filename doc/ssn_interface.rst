@@ -524,8 +524,9 @@ slice holds, from slice bit 0 up:
      - none
      - passes every bit unchanged
 
-``IN`` bit *i* goes to ``chan_in`` lane *i*, out bit *i* and expected and mask
-bit *i* belong to ``chan_out`` lane *i*. A set mask bit means compare. Bits of
+``IN`` bit *i* goes to ``chan_in`` lane *i*, and at a shift the lanes at or
+above ``IN_BITS`` are driven low. Out bit *i* and expected and mask bit *i*
+belong to ``chan_out`` lane *i*. A set mask bit means compare. Bits of
 the bus outside the slices of active unload hosts are never changed.
 
 Packets of a session
@@ -661,9 +662,9 @@ sets ``STATUS.START_IGNORED`` and ``IRQ_STATUS.START_IGNORED`` in cycle *R* +
 
 A start arbitrated while the block is idle is accepted:
 
-* the shadow registers are loaded at the end of cycle *R* + 1, so a
-  configuration write whose decision cycle is *R* or earlier is part of the
-  session and one in cycle *R* + 1 is kept for the next;
+* the shadow registers are loaded from the staging registers at the end of
+  cycle *R* + 1, so every configuration write that completed before the start
+  is part of the session;
 * from cycle *R* + 2, ``done``, ``pass``, ``fail``, ``CFG_ERROR``,
   ``STATUS.ABORTED``, ``CFG_ERR`` and ``START_IGNORED``, ``PROGRESS`` and every
   host's result registers are zero, and ``STATUS.BUSY`` is high;
@@ -675,11 +676,12 @@ If the start is refused, in cycle *K* ``done`` and ``fail`` rise,
 and ``IRQ_STATUS.DONE``, ``FAIL`` and ``CFG_ERR`` are set. Nothing else happens.
 
 If it is accepted, the session begins in cycle *B* = *K*: every active host's
-``scan_en`` rises, and ``chan_in`` of every active host is zero. ``ssn_active``
+``scan_en`` rises, and ``chan_in`` of every host is zero. ``ssn_active``
 rises in cycle *A* = *B* + ``SETTLE``, after every active host's ``scan_en``
 has been high for ``SETTLE`` cycles. Host 0 sees word 0 in cycle *A* + 1 at
-the earliest, so its first shift comes in cycle *A* + 3 or later. Hosts that are off keep ``scan_en``,
-``shift_en`` and ``capture_en`` low and ``chan_in`` zero throughout.
+the earliest, so its first shift comes in cycle *A* + 3 or later. Hosts that
+are off keep ``scan_en``, ``shift_en`` and ``capture_en`` low and ``chan_in``
+zero throughout.
 
 The block is *busy* from cycle *R* + 2 of an accepted start until the cycle
 before ``done`` rises, or until the end of an abort's drain. ``PROGRESS``
@@ -749,8 +751,6 @@ Requests that meet
      - acts, ``done`` does not rise
    * - abort arbitrated in cycle *E*
      - finds the block idle and does nothing
-   * - configuration write in cycle *R* + 1 of an accepted start
-     - written to staging, not part of the session
    * - configuration write in cycle *E* − 1
      - refused, busy
    * - W1C write and an event on one ``IRQ_STATUS`` bit at one edge
