@@ -115,6 +115,9 @@ Cycle names are those of the specification.
 Host contract
 -------------
 
+The shadow configuration does not change from cycle *R* + 2 until the session
+ends, so a host can register constants derived from it before ``ctl.start``.
+
 The node's input stage is the upstream flop (the input stage, a hop or the
 previous node), so a host sees a word in cycle *t* while it sits on ``bus_in``.
 The node keeps three internal stages and its ``bus_out`` flop: the word leaves
@@ -124,8 +127,8 @@ Node
 ~~~~
 
 * Position: ``pos`` is the packet bit of bit 0 of the next valid word. It is
-  zero at ``ctl.start`` and advances by ``BW`` per valid word after word 0,
-  wrapping with one compare and one subtract of ``PACKET_BITS``.
+  zero at ``ctl.start`` and advances by ``BW`` per word taken, word 0
+  included, wrapping with one compare and one subtract of ``PACKET_BITS``.
 * Runs: a word at position ``pos`` holds packet bits [``pos``,
   min(``pos`` + ``BW``, ``PACKET_BITS``)) of the current packet (run A) and,
   when ``pos`` + ``BW`` > ``PACKET_BITS``, bits [0, ``pos`` + ``BW`` −
@@ -137,8 +140,8 @@ Node
   A completed slice is registered into ``scan_if`` at the end of *t*, with
   ``slice_valid``, its packet ``kind`` and ``last_shift`` for the last shift
   packet of a pattern, while run B starts the buffer of the next slice.
-* Insertion: in cycle *t* + 3, the slice bits of an active unload host's
-  shift-type packets in the word are replaced by out bits. The bits of a shift
+* Insertion: in cycle *t* + 3, slice bits [0, ``OUT_BITS``) of an active
+  unload host's shift-type packets in the word are replaced by out bits. The bits of a shift
   or final unload slice that completes in that word take ``out_bits_prev``,
   because the shift that its completion starts has just replaced
   ``out_bits``. Every other slice run takes ``out_bits``.
