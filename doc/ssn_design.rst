@@ -110,7 +110,8 @@ Cycle names are those of the specification.
 * ``ctl.abort`` is high in *Q* + 1 of an abort that acts. The drain counter
   then runs for ``NETWORK_LATENCY`` cycles.
 * ``done`` rises in *F* + 1, where *F* is the first cycle in which every active
-  host's ``result.finished`` is high, unless ``ctl.abort`` is high in *F*.
+  host's ``result.finished`` is high, unless an abort was arbitrated in *F*
+  or earlier.
 
 Host contract
 -------------

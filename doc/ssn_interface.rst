@@ -172,8 +172,10 @@ Core-side contract
 pulse in cycle *t* clocks the core at the end of cycle *t*. In a shift cycle
 every scan chain behind lane *i* takes ``chan_in`` lane *i* and the host samples
 ``chan_out`` lane *i*, which is therefore the chain's output before that shift.
-``chan_in`` changes only in a cycle in which ``shift_en`` is high, so it holds
-its value between shifts. ``scan_en`` selects the shift path while it is high.
+``chan_in`` changes only in a cycle in which ``shift_en`` is high, in cycle *B*
+of a session, when it is cleared, and at reset, so it holds its value between
+shifts. Every chain must be at most ``SHIFT_LENGTH`` flops long, so that the
+first load flushes what the chains held before the session. ``scan_en`` selects the shift path while it is high.
 The host keeps ``shift_en`` low while ``scan_en`` is low and for ``SETTLE``
 cycles after ``scan_en`` rises, and keeps ``capture_en`` low while ``scan_en``
 is high.
@@ -692,7 +694,8 @@ Session end
 ~~~~~~~~~~~
 
 Let *F* be the first cycle in which every active host's
-``HOST_STATUS.FINISHED`` is set. In cycle *E* = *F* + 1:
+``HOST_STATUS.FINISHED`` is set. In cycle *E* = *F* + 1, unless an abort was
+arbitrated in cycle *F* or earlier:
 
 * ``done`` rises, ``ssn_active`` and ``STATUS.BUSY`` are low, and ``pass`` or
   ``fail`` is set;
