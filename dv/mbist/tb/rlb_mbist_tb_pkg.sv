@@ -69,6 +69,7 @@ package rlb_mbist_tb_pkg;
     bit [31:0] expect_data;
     bit [31:0] expect_mask;
     bit expect_slverr;
+    apb_txn intruder;
   endclass
 
   // A predicted session
@@ -132,6 +133,8 @@ package rlb_mbist_tb_pkg;
     bit lock;
     bit [31:0] repair_reg[8][3];
     bit [31:0] repair_prev[8][3];
+    bit [31:0] repair_before_commit[8][3];
+    longint commit_decision = -1;
     bit repair_write_pending;
     int repair_write_mem;
     int repair_write_slot;
@@ -372,7 +375,10 @@ package rlb_mbist_tb_pkg;
       int m;
       int k;
       mask = '1;
-      if (is_repair(addr, m, k)) return repair_reg[m][k];
+      if (is_repair(addr, m, k)) begin
+        if (d == commit_decision) return repair_before_commit[m][k];
+        return repair_reg[m][k];
+      end
       if (is_mem_reg(addr, m, k)) begin
         case (k)
           0: return live(d) ? 0 : held_mem_status[m];
@@ -532,6 +538,15 @@ package rlb_mbist_tb_pkg;
         end
         APB_SETUP: begin
           vif.penable = 1;
+
+          // Break the protocol on purpose: a new setup phase in place of the access phase
+          if (apb_current.intruder != null) begin
+            vif.penable = 0;
+            vif.paddr = apb_current.intruder.addr;
+            vif.pwrite = apb_current.intruder.write;
+            note($sformatf("setup of 0x%03h inside the open access to 0x%03h",
+                           apb_current.intruder.addr, apb_current.addr));
+          end
           if (vif.pready !== 1'b0) error($sformatf("pready high in the first access cycle of 0x%03h",
                                                    apb_current.addr));
           decide(apb_current, c);
@@ -539,6 +554,7 @@ package rlb_mbist_tb_pkg;
         end
         default: begin
           apb_txn t = apb_current;
+          vif.penable = 1;
           if (vif.pready !== 1'b1) begin
             error($sformatf("pready low in the completion cycle of 0x%03h", t.addr));
           end
@@ -838,6 +854,9 @@ package rlb_mbist_tb_pkg;
       // values in cycle E, unless rst_n in E - 1 cancels the commit
       if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c + 2 == sess.e &&
           !sess.aborted && sess.cfg_error == 0 && !reset_at.exists(c + 1)) begin
+        // Keep the old values for reads decided in E - 1, which the commit has not reached
+        for (int m = 0; m < 8; m++) repair_before_commit[m] = repair_reg[m];
+        commit_decision = c + 1;
         commit_repair();
       end
       if (repair_write_pending) begin
@@ -846,6 +865,9 @@ package rlb_mbist_tb_pkg;
       end
       if (repair_reset_at.exists(c)) begin
         for (int m = 0; m < 8; m++) repair_reg[m] = '{0, 0, 0};
+        if (commit_decision == c + 1) begin
+          for (int m = 0; m < 8; m++) repair_before_commit[m] = '{0, 0, 0};
+        end
         if (sess != null && in_window(c)) sess.repair_reset_seen = 1;
         if (pending != null) pending.repair_reset_seen = 1;
       end
@@ -855,6 +877,7 @@ package rlb_mbist_tb_pkg;
     function void tick();
       longint c = vif.cycle;
       bit chain_now;
+      bit [31:0] staged_cfg[3];
       if (c > watchdog_cycles) fail($sformatf("cycle watchdog expired at cycle %0d", c));
 
       // Skip the cycles whose outputs still show the random initial state
@@ -905,12 +928,9 @@ package rlb_mbist_tb_pkg;
       end
       check_pins(c);
       check_top(c);
-      if (chain_now) begin
-        chained = predict(chain_r, chain_from_sm, chain_abort_q);
-        chained.pop_replay = chain_pop_replay;
-        chain_r = -1;
-        arbitrate(c);
-      end
+
+      // Staging registers before this cycle's decision
+      staged_cfg = '{session_cfg, background, pause_cycles};
 
       // Drive this cycle's inputs
       apb_stage(c);
@@ -920,6 +940,18 @@ package rlb_mbist_tb_pkg;
       sm_start_prev = vif.sm_start;
       cur_sm_abort = vif.sm_abort && !sm_abort_prev;
       sm_abort_prev = vif.sm_abort;
+
+      // Predict a chained start after this cycle's APB decision, because an ALGO or repair
+      // write decided in R + 1 is part of the session while a staging write there is not
+      if (chain_now) begin
+        bit [31:0] decided[3] = '{session_cfg, background, pause_cycles};
+        {session_cfg, background, pause_cycles} = {staged_cfg[0], staged_cfg[1], staged_cfg[2]};
+        chained = predict(chain_r, chain_from_sm, chain_abort_q);
+        {session_cfg, background, pause_cycles} = {decided[0], decided[1], decided[2]};
+        chained.pop_replay = chain_pop_replay;
+        chain_r = -1;
+        arbitrate(c);
+      end
 
       update_repair(c);
       pend_apb_start = cur_apb_start;
@@ -1022,7 +1054,14 @@ package rlb_mbist_tb_pkg;
       mbm_set_cfg(int'(session_cfg), int'(background), int'(pause_cycles));
       for (int e = 0; e < 16; e++) mbm_set_algo(e, int'(algo[e]));
       for (int m = 0; m < build.num_mems; m++) begin
-        mbm_set_repair(m, int'(repair_reg[m][0]), int'(repair_reg[m][1]), int'(repair_reg[m][2]));
+        bit [31:0] words[3] = repair_reg[m];
+
+        // Take a repair write decided in this cycle, R + 1 of a chained start
+        if (repair_write_pending && repair_write_mem == m) begin
+          words[repair_write_slot] = repair_write_value;
+          s.mirror_repair = 1;
+        end
+        mbm_set_repair(m, int'(words[0]), int'(words[1]), int'(words[2]));
       end
       s.cfg_error = 32'(mbm_predict(r, int'(from_sm), abort_q));
       s.b = mbm_begin_cycle();

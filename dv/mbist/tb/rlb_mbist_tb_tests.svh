@@ -104,6 +104,10 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
       "long_element": test_long_element();
       "reset_commit": test_reset_commit();
       "abort_last_cycle": test_abort_last_cycle();
+      "log_restart": test_log_restart();
+      "chain_writes": test_chain_writes();
+      "commit_read": test_commit_read();
+      "setup_in_access": test_setup_in_access();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -1707,5 +1711,272 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     end
     note("restart after the aborts");
     run_session(1);
+  endtask
+
+  // Read the results of a session and pop all but keep log entries
+  task leave_log(session_rec s, int keep);
+    bit [31:0] value;
+    int count;
+    read(ADDR_STATUS, value);
+    for (int m = 0; m < build.num_mems; m++) read(ADDR_MEM + 16'(16 * m + 4), value);
+    read(ADDR_LOG_DROPPED, value);
+    read(ADDR_LOG_COUNT, value);
+    count = int'(value);
+    for (int i = 0; i < count - keep; i++) begin
+      read(ADDR_LOG_HEAD0, value);
+      read(ADDR_LOG_MASK_LO, value);
+      write(ADDR_LOG_POP, 32'h1);
+    end
+    read(ADDR_LOG_COUNT, value);
+    read(ADDR_LOG_HEAD1, value);
+    if (log_words.size() < keep) begin
+      error($sformatf("session R=%0d left %0d log entries, the test needs %0d", s.r,
+                      log_words.size(), keep));
+    end
+    note($sformatf("session R=%0d leaves %0d log entries and %0d dropped events", s.r,
+                   log_words.size(), held_dropped));
+    write(ADDR_IRQ_STATUS, 32'h3F);
+  endtask
+
+  // Start an sm_start session with reads and pops placed around its request cycle
+  task start_with_reads(output session_rec s, input bit [15:0] addrs[$], input int offsets[$],
+                        input int abort_offset = -1);
+    longint r;
+    longint q = -1;
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    if (abort_offset >= 0) q = r + longint'(abort_offset);
+    s = predict(r, 1, q);
+    sm_start_at[r] = 1;
+    if (q >= 0) sm_abort_at[q] = 1;
+    foreach (addrs[i]) begin
+      bit is_pop = addrs[i] == ADDR_LOG_POP;
+      void'(post(addrs[i], is_pop, 32'(is_pop), r + longint'(offsets[i])));
+    end
+  endtask
+
+  // Sessions started with entries still in the fail log: full with drops, partly popped so
+  // that the pointers have moved, and before an accepted, a refused and an aborted start
+  task test_log_restart();
+    session_rec s;
+    bit [31:0] go_no_go = session_word(8'(all_mems()), 0, 0, 0, 2);
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    configure(go_no_go, 32'h1);
+
+    note("full log with drops, then a start with reads in R + 1 and after");
+    early_faults(12);
+    run_session_left(1, 16);
+    if (held_dropped == 0) error("the first session dropped no fail event");
+    for (int m = 0; m < build.num_mems; m++) mbm_clear_faults(m);
+    early_faults(3);
+    start_with_reads(s, '{ADDR_LOG_COUNT, ADDR_LOG_DROPPED, ADDR_LOG_HEAD0, ADDR_MEM + 16'h4},
+                     '{1, 4, 7, 10});
+    wait_until(s.e + 2);
+    leave_log(s, 2);
+
+    note("clean session started with two entries left, reads in R + 2 and after");
+    for (int m = 0; m < build.num_mems; m++) mbm_clear_faults(m);
+    start_with_reads(s, '{ADDR_LOG_COUNT, ADDR_LOG_HEAD1, ADDR_LOG_DROPPED}, '{2, 5, 8});
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("log wrapped by pops, then a pop in R + 1 of the next start");
+    early_faults(12);
+    run_session_left(0, 5);
+    for (int m = 0; m < build.num_mems; m++) mbm_clear_faults(m);
+    early_faults(int'($urandom_range(8, 3)));
+    start_with_reads(s, '{ADDR_LOG_POP, ADDR_LOG_COUNT, ADDR_LOG_MASK_LO}, '{1, 4, 7});
+    wait_until(s.e + 2);
+    leave_log(s, 3);
+
+    note("refused start with entries left");
+    write(ADDR_SESSION_CFG, session_word(0, 0, 0, 0, 2));
+    start_with_reads(s, '{ADDR_LOG_COUNT, ADDR_LOG_DROPPED}, '{2, 5});
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("start with entries left and an abort arbitrated in R + 2");
+    write(ADDR_SESSION_CFG, go_no_go);
+    early_faults(6);
+    run_session_left(1, 4);
+    start_with_reads(s, '{ADDR_LOG_COUNT, ADDR_LOG_HEAD0}, '{3, 6}, 1);
+    wait_until(s.e + 2);
+    if (!s.aborted) error("the model did not take the early abort");
+    readback(s);
+
+    note("a full session after the restarts");
+    run_session(0);
+  endtask
+
+  task run_session_left(bit from_sm, int keep);
+    session_rec s;
+    start(from_sm, s);
+    wait_until(s.e + 2);
+    leave_log(s, keep);
+  endtask
+
+  // ALGO, repair and staging writes decided in R + 1 of a start arbitrated in the first cycle
+  // after another session. The start comes from sm_start, because the access of an APB start
+  // completes in R + 1 and the next access is decided in R + 3 at the earliest.
+  task test_chain_writes();
+    session_rec s;
+    session_rec next;
+    bit [31:0] value;
+    int rl = build.max_rl;
+    int m = 0;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    early_faults(2);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+
+    note("ALGO[1] written in R + 1 of an sm_start arbitrated in E");
+    start(0, s);
+    wait_until(s.e - 12);
+    chain_start(1, s.e - 1);
+    void'(post(ADDR_ALGO + 16'h4, 1, 32'h0006_0006, s.e));
+    wait_chained(s.e - 1, next);
+    s = next;
+
+    note("SESSION_CFG written in R + 1 of a chained start is kept for the next session");
+    wait_until(s.e - 12);
+    chain_start(1, s.e - 1);
+    void'(post(ADDR_SESSION_CFG, 1, session_word(8'(all_mems()), 0, 1, 1, 2), s.e));
+    wait_chained(s.e - 1, next);
+    s = next;
+    wait_until(s.e + 2);
+    readback(s);
+    read(ADDR_SESSION_CFG, value);
+    read(ADDR_ALGO + 16'h4, value);
+
+    for (int n = 0; n < build.num_mems; n++) if (build.si[n] > 0) m = n;
+    note($sformatf("REPAIR_IO[%0d] written in R + 1 of a chained start", m));
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    start(1, s);
+    wait_until(s.e - 12);
+    chain_start(1, s.e - 1);
+    void'(post(ADDR_REPAIR + 16'(16 * m + 8), 1, 32'h0000_8584, s.e));
+    wait_chained(s.e - 1, next);
+    s = next;
+
+    for (int n = 0; n < build.num_mems; n++) if (build.sr[n] > 0) m = n;
+    note($sformatf("REPAIR_ROW[%0d][0] written in R + 1 of the next chained start", m));
+    wait_until(s.e - 12);
+    chain_start(1, s.e - 1);
+    void'(post(ADDR_REPAIR + 16'(16 * m), 1, 32'h8000_0002, s.e));
+    wait_chained(s.e - 1, next);
+    s = next;
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("ALGO[0] written in the first cycle after an abort, with a start arbitrated there");
+    configure(session_word(8'(all_mems()), 1, 0, 0, 2), 32'h1);
+    begin
+      longint q;
+      wait_apb_idle();
+      q = vif.cycle + 40 + longint'($urandom_range(30));
+      start(0, s, q, 1);
+      chain_start(1, q + 2 + longint'(rl));
+      void'(post(ADDR_ALGO, 1, 32'h0031_0008, q + 3 + longint'(rl)));
+      wait_chained(q + 2 + longint'(rl), next);
+      if (!s.aborted || s.e != q + 3 + longint'(rl)) begin
+        error("the model did not end the abort in Q + 3 + MAX_RL");
+      end
+      s = next;
+      wait_until(s.e + 2);
+      readback(s);
+    end
+    read(ADDR_ALGO, value);
+  endtask
+
+  // Repair register reads decided in E - 1 return the value before the commit
+  task test_commit_read();
+    session_rec s;
+    int changed = 0;
+    int repair_rounds = (build.num_mems < 2) ? 4 : 2 * build.num_mems;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    for (int round = 0; round <= repair_rounds; round++) begin
+      int m = round % build.num_mems;
+      int slot;
+      bit [31:0] old_value;
+      string kind = "repair";
+      bit [2:0] implemented;
+
+      // Pick an implemented word, so that the commit can change it
+      for (int k = 0; k < 3; k++) implemented[k] = repair_mask(m, k) != 0;
+      do slot = int'($urandom_range(2)); while (implemented != 0 && !implemented[slot]);
+      load_repair();
+      if (round % 2 == 1) begin
+        for (int n = 0; n < build.num_mems; n++) begin
+          mbm_clear_faults(n);
+          repairable_faults(n);
+        end
+      end
+      old_value = repair_reg[m][slot];
+      if (round == repair_rounds) kind = "go/no-go";
+      configure(session_word(8'(all_mems()), round < repair_rounds, 0, 0, 2), 32'h1);
+      note($sformatf("%s session, REPAIR word %0d of memory %0d read in E - 4, E - 1 and E + 2",
+                     kind, slot, m));
+      wait_apb_idle();
+      start(1'(round), s);
+      void'(post(ADDR_REPAIR + 16'(16 * m + 4 * slot), 0, 0, s.e - 4));
+      void'(post(ADDR_REPAIR + 16'(16 * m + 4 * slot), 0, 0, s.e - 1));
+      void'(post(ADDR_REPAIR + 16'(16 * m + 4 * slot), 0, 0, s.e + 2));
+      wait_until(s.e + 2);
+      note($sformatf("memory %0d word %0d: 0x%08h before the commit, 0x%08h after", m, slot,
+                     old_value, repair_reg[m][slot]));
+      if (repair_reg[m][slot] != old_value) changed++;
+      readback(s);
+    end
+    if (changed == 0) error("no commit changed the word read in E - 1");
+  endtask
+
+  function string access_name(bit is_write);
+    if (is_write) return "write";
+    return "read";
+  endfunction
+
+  // A setup phase driven in the decision cycle of an open access. The open access completes
+  // as addressed and the intruding setup writes nothing.
+  task test_setup_in_access();
+    bit [31:0] value;
+    bit [15:0] open_addr[$] = '{ADDR_PAUSE_CYCLES, ADDR_BACKGROUND, ADDR_PAUSE_CYCLES,
+                               ADDR_LOG_COUNT, ADDR_ALGO + 16'hC, ADDR_IRQ_ENABLE, ADDR_ID};
+    bit open_write[$] = '{0, 1, 1, 0, 1, 1, 0};
+    bit [31:0] open_data[$] = '{32'h0, 32'h3, 32'h0000_0101, 32'h1, 32'h000C_0004, 32'h0000_0011,
+                                32'h0000_8181};
+    bit [15:0] intruder_addr[$] = '{ADDR_SESSION_CFG, ADDR_IRQ_ENABLE, ADDR_CTRL, ADDR_LOG_POP,
+                                    ADDR_ID, ADDR_SESSION_CFG, ADDR_REPAIR + 16'h8};
+    bit intruder_write[$] = '{1, 1, 1, 1, 0, 0, 1};
+    write(ADDR_IRQ_ENABLE, 32'h30);
+    write(ADDR_PAUSE_CYCLES, 32'h55);
+    short_algo();
+    early_faults(2);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    run_session_left(1, 2);
+
+    foreach (open_addr[i]) begin
+      apb_txn t;
+      apb_txn intruder = new();
+      wait_apb_idle();
+      intruder.addr = intruder_addr[i];
+      intruder.write = intruder_write[i];
+      t = post(open_addr[i], open_write[i], open_data[i], vif.cycle + 4);
+      t.intruder = intruder;
+      while (!t.complete) wait_cycles(1);
+      note($sformatf("open %s of 0x%03h completed, intruding %s of 0x%03h ignored",
+                     access_name(open_write[i]), open_addr[i], access_name(intruder_write[i]),
+                     intruder_addr[i]));
+      wait_cycles(2);
+      read(intruder_addr[i], value);
+      read(open_addr[i], value);
+      read(ADDR_CTRL, value);
+      read(ADDR_STATUS, value);
+      read(ADDR_LOG_COUNT, value);
+    end
+
+    note("a session after the broken accesses");
+    run_session(0);
   endtask
 endclass
