@@ -230,17 +230,32 @@ are its open targets and weaknesses.
        is the same in every pass.
    * - Requests that meet in the testbench
      - ``mbist`` abort_meet, abort_repair_reset, abort_end_repair_reset,
-       start_chain, staging_meet, log_pop and irq_meet drive requests that
-       meet, on the small and SoC builds with one or two seeds. Not exercised:
-       a setup phase inside an open access, an ``ALGO`` or repair-register
-       write in R + 1 of a start arbitrated in the cycle after another session
-       (the testbench predicts such a start before it sees that write), and a
-       repair-register read decided in E - 1, for which the testbench's mirror
-       would expect the new value where the specification gives the old one.
-       No test starts a session with entries still in the fail log, so a log
-       that kept its count or pointers across a start would pass every test.
-     - None known. The register file's behaviour in these cases follows
-       the specification by construction and was not shown by a test.
+       start_chain, staging_meet, log_pop, irq_meet, log_restart, chain_writes
+       and commit_read drive requests that meet, on the small and SoC builds
+       with one or two seeds. log_restart starts accepted, refused and aborted
+       sessions while the fail log still holds entries, full with drops or
+       with its pointers moved by pops. chain_writes writes ``ALGO``, the
+       repair registers and ``SESSION_CFG`` in R + 1 of an ``sm_start``
+       arbitrated in E. commit_read reads repair registers decided in E - 1.
+       An APB start cannot be followed by a write in R + 1, because its own
+       access completes in R + 1. Not tested: write data or strobes that
+       change in an intruding setup phase, which the specification leaves
+       open, and ``repair_rst_n`` low in E - 2 of a repair session, where
+       the testbench's mirror applies the commit early and would lose it.
+     - None known.
+   * - Setup phase inside an open APB access
+     - ``mbist`` setup_in_access is a known failure. It drives a setup phase
+       in the decision cycle of an open access, which breaks the protocol,
+       and the bound APB checker's block properties s_one_wait_state,
+       s_ready_after_wait, r_decision_in_access, r_rdata_zero_idle, r_id_read
+       and r_algo_idle_write decode the transfer from ``psel`` and
+       ``penable``, so they fire. Verilator 5.052 applies ``$assertoff`` to
+       every assertion whatever its scope, so the master's properties cannot
+       be switched off alone. Run past the assertions outside the list, the
+       test's own checks pass: every open access completes as addressed and
+       nothing else is written.
+     - None known. The checker, not the block, departs from the
+       specification's rule.
    * - Reference model's faults
      - A coupling fault's victim never disturbs a further cell, address-decoder
        faults act on physical words after the repair mapping, and a memory
