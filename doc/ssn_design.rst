@@ -165,6 +165,6 @@ Scan unit
   ``capture_en`` pulse.
 * After the trailer's compare, ``result.finished`` and the fall of ``scan_en``
   take effect at the end of *t* + 3.
-* ``ctl.clear`` zeroes the results, ``ctl.start`` raises ``scan_en`` of an
-  active host and zeroes ``chan_in``, and ``ctl.abort`` stops every core-side
+* ``ctl.clear`` zeroes the results, ``ctl.start`` zeroes ``chan_in`` of every
+  host and raises ``scan_en`` of an active host, and ``ctl.abort`` stops every core-side
   pulse and result update from the next cycle.

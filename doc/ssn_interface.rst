@@ -723,7 +723,9 @@ ends the session. It reaches every host directly, not through the bus:
 * a host changes no word that it sees in cycle *Q* − 1 or later, so every
   later word passes unchanged;
 * every host's result registers, ``FINISHED`` included, keep the values they
-  have in cycle *Q* + 2;
+  have in cycle *Q* + 2, so the compare of a slice that completes in a word
+  seen in cycle *Q* − 1 or earlier still counts, and so does ``FINISHED`` of a
+  trailer seen in cycle *Q* − 2 or earlier;
 * ``done``, ``pass`` and ``fail`` stay low;
 * a marker of the aborted session can still be in the network, and a host of a
   new session would align to it, so the block drains for
