@@ -107,7 +107,7 @@ Cycle names are those of the specification.
   ``BW``.
 * ``ctl.start`` is high in *K* − 1 = *B* − 1 of an accepted start. ``ctl.marker``
   is high in cycle *A* exactly, and ``ssn_active`` rises in *A*.
-* ``ctl.abort`` is high in *Q* + 1 of an abort that acts. The drain counter
+* ``ctl.abort_session`` is high in *Q* + 1 of an abort that acts. The drain counter
   then runs for ``NETWORK_LATENCY`` cycles.
 * ``done`` rises in *F* + 1, where *F* is the first cycle in which every active
   host's ``result.finished`` is high, unless an abort was arbitrated in *F*
@@ -148,7 +148,7 @@ Node
   ``out_bits``. Every other slice run takes ``out_bits``.
 * Alignment: ``ctl.start`` arms the node, the marker slot arms word 0, and the
   first valid word at or after it is word 0. The node disarms after the
-  trailer's slice and on ``ctl.abort``.
+  trailer's slice and on ``ctl.abort_session``.
 
 Scan unit
 ~~~~~~~~~
@@ -166,5 +166,5 @@ Scan unit
 * After the trailer's compare, ``result.finished`` and the fall of ``scan_en``
   take effect at the end of *t* + 3.
 * ``ctl.clear`` zeroes the results, ``ctl.start`` zeroes ``chan_in`` of every
-  host and raises ``scan_en`` of an active host, and ``ctl.abort`` stops every core-side
+  host and raises ``scan_en`` of an active host, and ``ctl.abort_session`` stops every core-side
   pulse and result update from the next cycle.

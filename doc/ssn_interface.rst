@@ -380,9 +380,8 @@ A host whose ``MODE`` is unload or compare is *active*.
 
 Shadowed registers have a staging copy, which APB reads and writes, and a shadow
 copy, which the session uses and which is loaded when a start is accepted.
-Configuration writes are refused while the block is busy, so the shadow only
-differs from the staging copy for a write in the start's arbitration cycle (see
-Starting a session).
+Configuration writes are refused while the block is busy, so the shadow loaded
+at an accepted start equals the staging copy.
 
 STATUS
 ~~~~~~
@@ -756,6 +755,8 @@ Requests that meet
      - acts, ``done`` does not rise
    * - abort arbitrated in cycle *E*
      - finds the block idle and does nothing
+   * - configuration write in cycle *R* + 3, the earliest after a start
+     - refused, busy
    * - configuration write in cycle *E* − 1
      - refused, busy
    * - W1C write and an event on one ``IRQ_STATUS`` bit at one edge

@@ -14,14 +14,14 @@ interface rlb_ssn_ctl_if #(
   logic marker;
 
   // Arbitration cycle of an acting abort
-  logic abort;
+  logic abort_session;
 
   // First capture pulse of a window, one bit per host
   logic [NUM_HOSTS-1:0] capture;
 
-  modport ctrl(output clear, output start, output marker, output abort, input capture);
+  modport ctrl(output clear, output start, output marker, output abort_session, input capture);
 
-  modport host_side(input clear, input start, input abort);
+  modport host_side(input clear, input start, input abort_session);
 
   modport input_stage(input marker);
 

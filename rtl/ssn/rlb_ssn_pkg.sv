@@ -33,7 +33,7 @@ package rlb_ssn_pkg;
   localparam int SETTLE_WIDTH = 8;
   localparam int PULSES_WIDTH = 3;
   localparam int FAIL_COUNT_WIDTH = 32;
-  localparam int SLICE_COUNT_WIDTH = 7;
+  localparam int SLICE_COUNT_WIDTH = 8;
   localparam int LATENCY_WIDTH = 8;
 
   // Per-host parameter vectors, one 8-bit lane per host
@@ -94,12 +94,15 @@ package rlb_ssn_pkg;
   } host_cfg_t;
 
   // Slice length of a host in its mode
+  // The offset field of the argument is not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int slice_bits(input host_cfg_t host);
     int in_bits = int'(host.in_bits);
     int out_bits = int'(host.out_bits);
     if (host.mode == MODE_COMPARE) return in_bits + 2 * out_bits;
     return (in_bits > out_bits) ? in_bits : out_bits;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Capture window in cycles, from the last shift of a load to the earliest next shift
   function automatic int capture_window(input int settle, input int pulses);

@@ -129,8 +129,8 @@ module rlb_ssn_top
   );
 
   // Network input stage with the marker
-  assign net_in.data = ssn_in_data;
-  assign net_in.valid = ssn_in_valid;
+  assign net_in.data   = ssn_in_data;
+  assign net_in.valid  = ssn_in_valid;
   assign net_in.marker = ctl_bus.marker;
 
   rlb_ssn_hop #(
@@ -186,7 +186,7 @@ module rlb_ssn_top
   end
 
   // Network output
-  assign ssn_out_data = link[2*NUM_HOSTS].data;
+  assign ssn_out_data  = link[2*NUM_HOSTS].data;
   assign ssn_out_valid = link[2*NUM_HOSTS].valid;
 
 endmodule
