@@ -79,6 +79,7 @@ include dv/tb/tb.mk
 include dv/cut/cut.mk
 include dv/cut/topup.mk
 include dv/mbist/mbist.mk
+-include dv/ssn/ssn.mk
 include dv/mutants.mk
 include dv/icarus/icarus.mk
 include dv/coverage/coverage.mk
@@ -94,7 +95,8 @@ galois-check:
 
 # Verible formatting of the RTL
 format:
-	verible-verilog-format --inplace rtl/*.sv rtl/checkers/*.sv rtl/mbist/*.sv rtl/mbist/checkers/*.sv
+	verible-verilog-format --inplace rtl/*.sv rtl/checkers/*.sv rtl/mbist/*.sv rtl/mbist/checkers/*.sv \
+	  rtl/ssn/*.sv rtl/ssn/checkers/*.sv
 
 clean:
 	rm -rf build
