@@ -29,6 +29,12 @@ module rlb_mbist_apb_checker
     input logic         [ LOG_COUNT_WIDTH-1:0]                       log_count,
     input logic                                                      busy,
     input logic                                                      lock,
+    input logic                                                      decision,
+    input logic         [  APB_ADDR_WIDTH-1:2]                       captured_address,
+    input logic                                                      captured_write,
+    input logic         [  APB_DATA_WIDTH-1:0]                       captured_wdata,
+    input logic         [APB_DATA_WIDTH/8-1:0]                       captured_strb,
+    input session_cfg_t                                              staging,
     input logic         [       IRQ_WIDTH-1:0]                       irq_events,
     input logic         [       IRQ_WIDTH-1:0]                       irq_status,
     input logic         [       IRQ_WIDTH-1:0]                       irq_enable,
@@ -44,6 +50,7 @@ module rlb_mbist_apb_checker
 );
 
   localparam int REPAIR_WORDS = 3;
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h524C_4D42;
 
   // Register map, independent of the unit's decode
   function automatic bit in_window(input logic [APB_ADDR_WIDTH-1:0] address,
@@ -114,6 +121,8 @@ module rlb_mbist_apb_checker
   logic irq_pending;
   logic ctrl_write;
   logic pop_write;
+  logic refused_write;
+  logic decision_model_q;
 
   assign setup = psel && !penable;
   assign waiting = psel && penable && !pready;
@@ -123,6 +132,19 @@ module rlb_mbist_apb_checker
   assign irq_pending = |(irq_status & irq_enable);
   assign ctrl_write = waiting && pwrite && word_address == ADDR_CTRL;
   assign pop_write = waiting && pwrite && word_address == ADDR_LOG_POP;
+  assign refused_write = waiting && pwrite && (!is_mapped(
+      word_address
+  ) || (lock && is_locked(
+      word_address
+  )) || (busy && is_guarded(
+      word_address
+  )) || (!repair_rst_n && is_repair(
+      word_address
+  )));
+
+  // Follow the decision cycles
+  // A setup inside a decision cycle breaks the protocol and is ignored, so it starts none.
+  always_ff @(posedge clk) decision_model_q <= rst_n && setup && !decision_model_q;
 
   // Master: setup is followed by an access phase
   m_access_follows_setup :
@@ -163,6 +185,15 @@ module rlb_mbist_apb_checker
   // Slave: response idle from the cycle after a reset cycle
   s_idle_after_reset :
   assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && prdata == '0 && !irq);
+
+  // Register file: decision cycles as the bus starts them, with the request captured
+  r_decision_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) decision == decision_model_q);
+
+  r_request_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> decision &&
+      captured_address == paddr[APB_ADDR_WIDTH-1:2] && captured_write == pwrite &&
+      captured_wdata == pwdata && captured_strb == pstrb);
 
   // Register file: read data only in an accepted read completion
   r_rdata_zero_idle :
@@ -224,6 +255,22 @@ module rlb_mbist_apb_checker
   assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_log_head(
       word_address
   ) ##1 log_count == '0 |=> prdata == '0);
+
+  // Register file: ID reads the block identifier
+  r_id_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !decision_model_q && !pwrite && word_address == ADDR_ID |=> ##1 prdata == ID_VALUE);
+
+  // Register file: a refused write leaves staging, IRQ_ENABLE and LOCK alone
+  // The algorithm table has its own check below.
+  r_refused_write_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) refused_write |=> $stable(
+      staging
+  ) && $stable(
+      irq_enable
+  ) && $stable(
+      lock
+  ));
 
   // Register file: commands only in the decision cycle of an accepted CTRL write
   r_command_in_decision :
@@ -374,6 +421,12 @@ bind rlb_mbist_regfile rlb_mbist_apb_checker #(
     .log_count(log.count),
     .busy(stat.status.busy),
     .lock(lock),
+    .decision(decision),
+    .captured_address(addr_q),
+    .captured_write(write_q),
+    .captured_wdata(wdata_q),
+    .captured_strb(strb_q),
+    .staging(staging),
     .irq_events(irq_events),
     .irq_status(irq_status),
     .irq_enable(irq_enable),

@@ -98,6 +98,9 @@ module rlb_mbist_ctrl_checker
   a_fail_event :
   assert property (@(posedge clk) disable iff (!rst_n) events[IRQ_FAIL] |=> done && fail);
 
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !bist_active && !done && !pass && !fail);
+
   a_cfg_error_flag :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_err == (cfg_error != '0));
 

@@ -13,8 +13,13 @@ module rlb_mbist_log_checker
     input logic [LOG_COUNT_WIDTH-1:0] count,
     input log_entry_t head,
     input logic [FAIL_COUNT_WIDTH-1:0] dropped,
-    input logic drop
+    input logic drop,
+    input log_entry_t entries[LOG_ENTRIES],
+    input logic [$clog2(LOG_ENTRIES)-1:0] write_pointer,
+    input logic [$clog2(LOG_ENTRIES)-1:0] read_pointer
 );
+
+  localparam int POINTER_WIDTH = $clog2(LOG_ENTRIES);
 
   typedef logic [FAIL_COUNT_WIDTH-1:0] total_t;
 
@@ -29,6 +34,8 @@ module rlb_mbist_log_checker
   logic take;
   logic popping;
   int dropping;
+
+  logic stored_match;
 
   // Pick the event to log and count the rest
   always_comb begin
@@ -69,6 +76,16 @@ module rlb_mbist_log_checker
       queue_count   <= queue_count + (take ? 1 : 0) - (popping ? 1 : 0);
       offered_total <= offered_total + total_t'(offered);
       popped_total  <= popped_total + total_t'(popping);
+    end
+  end
+
+  // Compare the stored entries, oldest first, with the queue
+  always_comb begin
+    stored_match = 1'b1;
+    for (int e = 0; e < LOG_ENTRIES; e++) begin
+      if (e < queue_count && entries[POINTER_WIDTH'(int'(read_pointer)+e)] != queue[e]) begin
+        stored_match = 1'b0;
+      end
     end
   end
 
@@ -123,6 +140,28 @@ module rlb_mbist_log_checker
   assert property (p_clear)
   else $error("log not empty after clear or reset");
 
+  // Check the pointers and the stored entries against the queue
+  property p_pointer_span;
+    @(posedge clk) disable iff (!rst_n) write_pointer - read_pointer == POINTER_WIDTH'(queue_count);
+  endproperty
+  a_pointer_span :
+  assert property (p_pointer_span)
+  else $error("log pointers do not span the entries held");
+
+  property p_head_stored;
+    @(posedge clk) disable iff (!rst_n) queue_count > 0 |-> head == entries[read_pointer];
+  endproperty
+  a_head_stored :
+  assert property (p_head_stored)
+  else $error("log head differs from the entry at the read pointer");
+
+  property p_entries_stored;
+    @(posedge clk) disable iff (!rst_n) stored_match;
+  endproperty
+  a_entries_stored :
+  assert property (p_entries_stored)
+  else $error("stored log entries differ from the entries taken");
+
   property p_bound;
     @(posedge clk) disable iff (!rst_n) int'(count) <= LOG_ENTRIES;
   endproperty
@@ -143,5 +182,8 @@ bind rlb_mbist_fail_log rlb_mbist_log_checker #(
     .count(log.count),
     .head(log.head),
     .dropped(log.dropped),
-    .drop(log.drop)
+    .drop(log.drop),
+    .entries(entries),
+    .write_pointer(write_pointer),
+    .read_pointer(read_pointer)
 );

@@ -15,6 +15,7 @@ module rlb_mbist_port_checker #(
     input logic                                                                clk,
     input logic                                                                rst_n,
     input logic                                                                test_en,
+    input logic                                                                selected,
     input logic                                                                load_repair,
     input logic                                                                flush,
     input rlb_mbist_pkg::repair_t                                              repair_regs,
@@ -63,6 +64,7 @@ module rlb_mbist_port_checker #(
   logic         [ rlb_mbist_pkg::MAX_SPARES*IO_LANE-1:0] io_index;
   logic         [                        READ_LATENCY:1] read_history_q;
   logic                                                  read_in_flight;
+  logic         [                                   1:0] test_en_history_q;
 
   // Gather the repair pins and the pins that the registers call for
   assign repair_pins = {repair_row_en, repair_row_addr, repair_io_en, repair_io_index};
@@ -98,6 +100,9 @@ module rlb_mbist_port_checker #(
 
   assign read_in_flight = mem_ce || (read_history_q != '0);
 
+  // Keep the test enables of the last two cycles
+  always_ff @(posedge clk) test_en_history_q <= {test_en_history_q[0], mem_test_en};
+
   // Check that mem_test_en follows test_en by one cycle
   property p_test_en;
     @(posedge clk) disable iff (!rst_n) 1'b1 |=> mem_test_en == $past(
@@ -108,6 +113,22 @@ module rlb_mbist_port_checker #(
   assert property (p_test_en)
   else $error("mem_test_en does not follow ctl.test_en");
 
+  // Check that the pins are idle from the cycle after a reset cycle
+  property p_reset_idle;
+    @(posedge clk) !rst_n |=> !mem_test_en && !mem_ce && !mem_we;
+  endproperty
+  a_reset_idle :
+  assert property (p_reset_idle)
+  else $error("memory pins active in the cycle after a reset cycle");
+
+  // Check that a memory outside the session stays out of test mode
+  property p_selected_only;
+    @(posedge clk) disable iff (!rst_n) mem_test_en |-> selected;
+  endproperty
+  a_selected_only :
+  assert property (p_selected_only)
+  else $error("mem_test_en high for a memory that MEM_SELECT leaves out");
+
   // Check that accesses stay in test mode and in the memory
   property p_access_in_test;
     @(posedge clk) disable iff (!rst_n) mem_ce |-> mem_test_en && 32'(mem_addr) < WORDS;
@@ -115,6 +136,28 @@ module rlb_mbist_port_checker #(
   a_access_in_test :
   assert property (p_access_in_test)
   else $error("access outside test mode or beyond the memory's words");
+
+  property p_test_en_lead;
+    @(posedge clk) disable iff (!rst_n) mem_ce |-> test_en_history_q == 2'b11;
+  endproperty
+  a_test_en_lead :
+  assert property (p_test_en_lead)
+  else $error("access less than two cycles after mem_test_en rose");
+
+  property p_write_is_access;
+    @(posedge clk) disable iff (!rst_n) mem_we |-> mem_ce;
+  endproperty
+  a_write_is_access :
+  assert property (p_write_is_access)
+  else $error("mem_we high without mem_ce");
+
+  // Check that test mode lasts until the read word has been sampled
+  property p_read_in_test;
+    @(posedge clk) disable iff (!rst_n) mem_ce && !mem_we |-> ##READ_LATENCY mem_test_en;
+  endproperty
+  a_read_in_test :
+  assert property (p_read_in_test)
+  else $error("mem_test_en low before a read word returned");
 
   property p_write_width;
     @(posedge clk) disable iff (!rst_n) mem_ce && mem_we |-> (mem_wdata & ~DATA_OWN) == '0;
@@ -215,6 +258,7 @@ bind rlb_mbist_port rlb_mbist_port_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .test_en(ctl.test_en[MEM_INDEX]),
+    .selected(cfg.cfg.mem_select[MEM_INDEX]),
     .load_repair(ctl.load_repair[MEM_INDEX]),
     .flush(ctl.flush),
     .repair_regs(cfg.repair_regs[MEM_INDEX]),
