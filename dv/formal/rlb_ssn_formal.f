@@ -1,0 +1,2 @@
+-f rtl/ssn/rlb_ssn_files.f
+dv/formal/rlb_ssn_formal_count.sv
