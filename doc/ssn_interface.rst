@@ -81,7 +81,7 @@ Derived constants:
 * Host *h* sees the bus ``D(h) = 1 + sum over g < h of (4 + HOP(g))`` cycles
   after the network input.
 * ``NETWORK_LATENCY`` is ``D(NUM_HOSTS)``, that is 1 + 4 · ``NUM_HOSTS`` +
-  the sum of all ``HOP``. It is 17 in the SoC build and 9 in the small build.
+  the sum of all ``HOP``. It is 19 in the SoC build and 9 in the small build.
 
 Ports
 -----
@@ -177,8 +177,8 @@ of a session, when it is cleared, and at reset, so it holds its value between
 shifts. Every chain must be at most ``SHIFT_LENGTH`` flops long, so that the
 first load flushes what the chains held before the session. ``scan_en`` selects the shift path while it is high.
 The host keeps ``shift_en`` low while ``scan_en`` is low and for ``SETTLE``
-cycles after ``scan_en`` rises, and keeps ``capture_en`` low while ``scan_en``
-is high.
+cycles from the first cycle in which ``scan_en`` is high again, and keeps
+``capture_en`` low while ``scan_en`` is high.
 
 Port timing
 ~~~~~~~~~~~
@@ -210,7 +210,8 @@ whose decision or completion cycle is *r* leaves nothing behind, and a bus word
 in flight in cycle *r*, or on ``ssn_in`` in cycle *r*, never reaches
 ``ssn_out``. The APB master must be reset together with ``rst_n``.
 
-The cycle after ``rst_n`` rises is a normal cycle: an APB setup phase in it is
+``rst_n`` acts directly on the flops and is not delayed. The first cycle in
+which ``rst_n`` is high again is a normal cycle: an APB setup phase in it is
 served and a bus word on ``ssn_in`` in it is taken.
 
 APB port
@@ -571,10 +572,10 @@ the chains held before the session, which no stream controls. So:
 Sample *k* ≥ ``S`` holds the response of pattern floor(*k* / ``S``) − 1 at
 shift *k* mod ``S``. A compare *fails* when (sample XOR expected) AND mask is
 nonzero. Each failing compare increments ``FAIL_COUNT``, which holds at
-0xFFFF_FFFF once it gets there. The first failing compare of a session sets
-``HOST_STATUS.FAIL`` and records its pattern in ``FIRST_PATTERN``, its shift in
-``FIRST_SHIFT`` and its failing lanes, (sample XOR expected) AND mask, in
-``FIRST_MASK``. A session's out stream and results thus depend only on its
+0xFFFF_FFFF once it gets there. The first failing compare of a session, of
+sample *k*, sets ``HOST_STATUS.FAIL`` and records floor(*k* / ``S``) − 1 in
+``FIRST_PATTERN``, *k* mod ``S`` in ``FIRST_SHIFT`` and its failing lanes,
+(sample XOR expected) AND mask, in ``FIRST_MASK``. A session's out stream and results thus depend only on its
 configuration, its input stream and the cores' captures.
 
 Alignment
@@ -635,10 +636,11 @@ Let the last shift of a pattern's load (the shift of a shift packet with *q* =
 * ``capture_en`` is high in cycles *x* + 1 + ``SETTLE`` to *x* + ``SETTLE`` +
   ``CAPTURE_PULSES``, so ``scan_en`` is low for exactly ``SETTLE`` cycles
   before the first pulse;
-* ``scan_en`` rises in cycle *x* + 2 + ``SETTLE`` + ``CAPTURE_PULSES``, one
-  cycle after the last pulse;
-* the next shift comes no earlier than cycle *x* + ``WINDOW``, with
-  ``WINDOW`` = 2 · ``SETTLE`` + ``CAPTURE_PULSES`` + 2.
+* ``scan_en`` rises in cycle *r* = *x* + 2 + ``SETTLE`` + ``CAPTURE_PULSES``,
+  after one idle cycle that follows the last pulse;
+* ``shift_en`` stays low in cycles *r* to *r* + ``SETTLE`` − 1, so the next
+  shift comes no earlier than cycle *x* + ``WINDOW``, with ``WINDOW`` = 2 ·
+  ``SETTLE`` + ``CAPTURE_PULSES`` + 2.
 
 The last bits of the slices of a pattern's last shift packet and of the next
 shift packet are (``C`` + 1) · ``PACKET_BITS`` stream bits apart. Where they
@@ -701,7 +703,14 @@ arbitrated in cycle *F* or earlier:
 * ``IRQ_STATUS.DONE``, and ``FAIL`` with ``fail``, are set.
 
 ``fail`` is high when any host in compare mode has ``HOST_STATUS.FAIL`` set,
-and ``pass`` is high otherwise. ``done``, ``pass`` and ``fail`` hold until the
+and ``pass`` is high otherwise.
+
+``done`` can rise before the last changed words have left the network, because
+a host finishes when its trailer's word leaves the host, not the network. The
+last word that any host changes leaves ``ssn_out`` no later than cycle *E* +
+``NETWORK_LATENCY`` − 6. A receiver therefore takes the out stream by its
+word count, ceil(*T* · ``PACKET_BITS`` / ``BW``) valid words from word 0, and
+not by ``done``. ``done``, ``pass`` and ``fail`` hold until the
 next start is accepted. A start arbitrated in cycle *E* or later is served.
 
 Aborting a session
@@ -711,8 +720,8 @@ An abort request is a write of one to ``CTRL.ABORT``. Its request cycle *Q* is
 the write's decision cycle, and it is arbitrated in cycle *Q* + 1. An abort
 while the block is not busy does nothing, and neither does an abort arbitrated
 while an earlier abort drains. A write with both ``START`` and ``ABORT`` set
-acts as an abort on a busy block, whose start is then ignored, and as a start
-on an idle one.
+acts as an abort on a busy block, and its start is then ignored and flagged
+like any start on a busy block. On an idle block it acts as a start.
 
 An abort arbitrated while the block is busy, up to and including cycle *E* − 1,
 ends the session. It reaches every host directly, not through the bus:
