@@ -6,21 +6,33 @@ RLB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # large and small are the shipped LBIST builds, which make synth times. large_256
 # is the large build at 256 chains for layout: the same 16 channels, 64-stage
 # ring and PRPG, 64-bit MISR, 32 groups and history, with one mask-table macro
-# instead of four. mbist_soc and mbist_small are the SRAM BIST builds.
+# instead of four. mbist_soc and mbist_small are the SRAM BIST builds, and
+# ssn_soc and ssn_small the streaming-scan network's.
 RLB_BUILD ?= large
 RLB_PARAM_FILE_large := rtl/rlb_large.f
 RLB_PARAM_FILE_large_256 := rtl/rlb_large.f
 RLB_PARAM_FILE_small := rtl/rlb_small.f
 RLB_PARAM_FILE_mbist_soc := rtl/mbist/rlb_mbist_soc.f
 RLB_PARAM_FILE_mbist_small := rtl/mbist/rlb_mbist_small.f
+RLB_PARAM_FILE_ssn_soc := rtl/ssn/rlb_ssn_soc.f
+RLB_PARAM_FILE_ssn_small := rtl/ssn/rlb_ssn_small.f
 RLB_OVERRIDES_large_256 := NUM_CHAINS 256
 RLB_PARAMS := $(subst ",,$(subst =, ,$(patsubst -G%,%,$(filter -G%,$(file < $(RLB_ROOT)/$(RLB_PARAM_FILE_$(RLB_BUILD)))))))
 
 # Top, sources and constraints of the block that the build belongs to
-RLB_MBIST := $(filter mbist_%,$(RLB_BUILD))
-RLB_TOP := $(if $(RLB_MBIST),rlb_mbist_top,rlb_top)
-RLB_FILE_LIST := $(if $(RLB_MBIST),rtl/mbist/rlb_mbist_files.f,rtl/rlb_files.f)
-RLB_SDC := $(if $(RLB_MBIST),syn/mbist_constraint.sdc,syn/constraint.sdc)
+RLB_BLOCK := $(or $(filter mbist ssn,$(firstword $(subst _, ,$(RLB_BUILD)))),lbist)
+RLB_TOP_lbist := rlb_top
+RLB_TOP_mbist := rlb_mbist_top
+RLB_TOP_ssn := rlb_ssn_top
+RLB_FILE_LIST_lbist := rtl/rlb_files.f
+RLB_FILE_LIST_mbist := rtl/mbist/rlb_mbist_files.f
+RLB_FILE_LIST_ssn := rtl/ssn/rlb_ssn_files.f
+RLB_SDC_lbist := syn/constraint.sdc
+RLB_SDC_mbist := syn/mbist_constraint.sdc
+RLB_SDC_ssn := syn/ssn_constraint.sdc
+RLB_TOP := $(RLB_TOP_$(RLB_BLOCK))
+RLB_FILE_LIST := $(RLB_FILE_LIST_$(RLB_BLOCK))
+RLB_SDC := $(RLB_SDC_$(RLB_BLOCK))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(RLB_TOP)
@@ -41,8 +53,8 @@ export SYNTH_ARGS = -noabc
 # The flow black-boxes every cell of ADDITIONAL_LIBS, so the macros come from
 # the platform's LEF and Liberty and never from a behavioural model. The adder
 # map is left empty, so adders map to simple gates rather than the platform's
-# full-adder cells. The small build's mask table is flops, and the SRAM BIST
-# block has no RAM.
+# full-adder cells. The small build's mask table is flops, and neither the SRAM
+# BIST block nor the streaming-scan network has a RAM.
 ifneq ($(filter large large_256,$(RLB_BUILD)),)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib

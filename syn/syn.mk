@@ -2,7 +2,7 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := build/syn
-SYN_BUILDS := large small mbist_soc mbist_small
+SYN_BUILDS := large small mbist_soc mbist_small ssn_soc ssn_small
 # The large build at 256 chains is synthesized for its gate-level checks
 SYN_EXTRA_BUILDS := large_256
 SYN_VARIANT := base

@@ -16,13 +16,17 @@ set worst_count 10
 set search_count 20000
 
 # Name the unit of an instance path, or return the empty string outside a unit
-# A unit of a memory generate block takes the memory's index as a suffix.
+# A unit of a memory or host generate block takes the block's index as a suffix,
+# and the units inside a host wrapper take their own names.
 proc unit_of_name { name } {
   if { [regexp {^\\?(u_[a-z_]+)[./]} $name match unit] } {
     return $unit
   }
-  if { [regexp {^\\?g_mem\[([0-9]+)\][./](u_[a-z_]+)[./]} $name match mem unit] } {
-    return "${unit}_$mem"
+  if { [regexp {^\\?g_host\[([0-9]+)\][./]u_host[./](u_[a-z_]+)[./]} $name match index unit] } {
+    return "${unit}_$index"
+  }
+  if { [regexp {^\\?g_(mem|host)\[([0-9]+)\][./](u_[a-z_]+)[./]} $name match kind index unit] } {
+    return "${unit}_$index"
   }
   return ""
 }
@@ -256,7 +260,8 @@ if { $::env(DESIGN_NAME) == "rlb_top" } {
   focus_row $out "hold at $table_kind inputs" min BC -to [concat $macro_controls $write_data]
   focus_row $out "hold from $table_kind outputs" min BC -from $read_data
 } else {
-  # Time the paths into each unit of the SRAM BIST block, which has no macro
+  # Time the paths into each unit of the SRAM BIST block or the streaming-scan
+  # network, neither of which has a macro
   set expected_macros 0
   puts $out "\nfocus paths, setup at the slow corner, hold at the fast corner"
   puts $out [format "%-40s %9s %6s %s" path slack depth "start -> end (worst bit)"]
@@ -265,14 +270,25 @@ if { $::env(DESIGN_NAME) == "rlb_top" } {
   foreach register [all_registers -cells] {
     dict set register_names [get_full_name $register] 1
   }
-  foreach {label pattern} {
-    "into the register file" u_regfile.*
-    "into the controller" u_ctrl.*
-    "into the sequencer" u_seq.*
-    "into the fail log" u_fail_log.*
-    "into the memory ports" g_mem*u_port.*
-    "into the analyzers" g_mem*u_bira.*
-  } {
+  if { $::env(DESIGN_NAME) == "rlb_mbist_top" } {
+    set unit_groups {
+      "into the register file" u_regfile.*
+      "into the controller" u_ctrl.*
+      "into the sequencer" u_seq.*
+      "into the fail log" u_fail_log.*
+      "into the memory ports" g_mem*u_port.*
+      "into the analyzers" g_mem*u_bira.*
+    }
+  } else {
+    set unit_groups {
+      "into the register file" u_regfile.*
+      "into the controller" u_ctrl.*
+      "into the input stage" u_input.*
+      "into the host nodes" g_host*u_node.*
+      "into the host scan units" g_host*u_scan.*
+    }
+  }
+  foreach {label pattern} $unit_groups {
     set flops {}
     foreach cell [get_cells -quiet $pattern] {
       if { [dict exists $register_names [get_full_name $cell]] } {
