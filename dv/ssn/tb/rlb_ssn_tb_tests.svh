@@ -1,0 +1,1279 @@
+// Streaming-scan top-level tests
+
+// Session configuration of a test, in field values
+typedef struct {
+  int packet_bits;
+  int shift_length;
+  int capture_packets;
+  int patterns;
+  int settle;
+  int pulses;
+  int mode[MAX_HOSTS];
+  int offset[MAX_HOSTS];
+  int in_bits[MAX_HOSTS];
+  int out_bits[MAX_HOSTS];
+} setup_t;
+
+class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
+  int seed;
+  string build_name = "build";
+  int mask_mode = 1;
+  valid_e valid_mode = VALID_RANDOM;
+  bit [31:0] last_read;
+
+  function new(virtual rlb_ssn_tb_if bus, build_t params);
+    super.new(bus, params);
+  endfunction
+
+  task main();
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "unload_basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("build=%s", build_name));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("max_errors=%d", max_errors));
+    verbose = $test$plusargs("verbose");
+    name = test;
+    process::self().srandom(seed);
+    note($sformatf("test %s seed %0d on %s: BW %0d, %0d hosts, NETWORK_LATENCY %0d", test, seed,
+                   build_name, build.bus_width, build.num_hosts, latency));
+    mdl_setup();
+    reset_registers();
+    reset_pulse(0, 4);
+    fork
+      run();
+    join_none
+    wait_until(6);
+
+    // Let irq follow a random set of events, so that the pin checks see them
+    if (test != "registers") write(REG_IRQ_ENABLE, $urandom);
+
+    case (test)
+      "registers": test_registers();
+      "unload_basic": test_modes("unload");
+      "compare_basic": test_modes("compare");
+      "mixed_modes": test_modes("mixed");
+      "one_host": test_one_host();
+      "broadcast_fault": test_broadcast_fault();
+      "all_fail": test_all_fail();
+      "patterns_one": test_lengths(1, 0);
+      "shift_one": test_lengths(0, 1);
+      "shift_max": test_shift_max();
+      "window_boundary": test_window_boundary();
+      "packet_edges": test_packet_edges();
+      "slice_edges": test_slice_edges();
+      "valid_random": test_valid(VALID_RANDOM);
+      "valid_burst": test_valid(VALID_BURST);
+      "valid_full": test_valid(VALID_FULL);
+      "valid_alternate": test_valid(VALID_ALTERNATE);
+      "cfg_refused": test_cfg_refused();
+      "busy_writes": test_busy_writes();
+      "start_busy": test_start_busy();
+      "abort_phases": test_abort_phases();
+      "abort_sweep": test_abort_sweep();
+      "restart_same": test_restart_same();
+      "reset_mid": test_reset_mid();
+      "reset_apb": test_reset_apb();
+      "targets": test_targets();
+      "requests_meet": test_requests_meet();
+      "random": test_random(6);
+      "random_long": test_random(40);
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    wait_cycles(latency + 8);
+    if (errors != 0) begin
+      $display("TEST FAILED %s seed %0d: %0d errors", name, seed, errors);
+      $fatal(1, "test failed");
+    end
+    $display("TEST PASSED %s seed %0d: %0d sessions, %0d output words and %0d out bits checked, %0d words with two slice runs, %0d cycles",
+             name, seed, sessions_run, out_words_checked, out_bits_replaced, two_run_words, vif.cycle);
+    $finish;
+  endtask
+
+  // Configuration helpers
+  function setup_t empty_setup();
+    setup_t u;
+    u.packet_bits = build.bus_width;
+    u.shift_length = 4;
+    u.capture_packets = 0;
+    u.patterns = 2;
+    u.settle = 2;
+    u.pulses = 1;
+    for (int h = 0; h < MAX_HOSTS; h++) begin
+      u.mode[h] = MODE_OFF;
+      u.offset[h] = 0;
+      u.in_bits[h] = 1;
+      u.out_bits[h] = 1;
+    end
+    return u;
+  endfunction
+
+  function int slice_of(setup_t u, int h);
+    if (u.mode[h] == MODE_COMPARE) return u.in_bits[h] + 2 * u.out_bits[h];
+    return (u.in_bits[h] > u.out_bits[h]) ? u.in_bits[h] : u.out_bits[h];
+  endfunction
+
+  // Smallest CAPTURE_PACKETS that covers the capture window
+  function int min_capture_packets(setup_t u);
+    int window = capture_window(u.settle, u.pulses);
+    int need = (window * build.bus_width + u.packet_bits - 1) / u.packet_bits - 1;
+    return (need < 0) ? 0 : need;
+  endfunction
+
+  // Place the given hosts side by side from a random start and size the packet
+  function void place(ref setup_t u, input int spare);
+    int at = $urandom_range(spare);
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (u.mode[h] == MODE_OFF) continue;
+      u.offset[h] = at;
+      at += slice_of(u, h) + int'($urandom_range(spare));
+    end
+    if (u.packet_bits < at) u.packet_bits = at;
+    if (u.packet_bits < build.bus_width) u.packet_bits = build.bus_width;
+  endfunction
+
+  // Random host mode and lanes
+  function void random_host(ref setup_t u, input int h, input int mode);
+    u.mode[h] = mode;
+    u.in_bits[h] = $urandom_range(build.in_lanes[h], 1);
+    u.out_bits[h] = $urandom_range(build.out_lanes[h], 1);
+  endfunction
+
+  // Write every configuration register, in random order
+  task configure(setup_t u);
+    bit [15:0] addrs[$];
+    bit [31:0] values[$];
+    addrs = '{REG_PACKET_BITS, REG_SHIFT_LENGTH, REG_CAPTURE_PACKETS, REG_PATTERNS, REG_CAPTURE};
+    values = '{32'(u.packet_bits), 32'(u.shift_length), 32'(u.capture_packets), 32'(u.patterns),
+               32'(u.settle) | (32'(u.pulses) << 8)};
+    for (int h = 0; h < build.num_hosts; h++) begin
+      addrs.push_back(REG_HOST_BASE + 16'(16 * h) + REG_HOST_CFG);
+      values.push_back(32'(u.mode[h]) | (32'(u.in_bits[h]) << 8) | (32'(u.out_bits[h]) << 16));
+      addrs.push_back(REG_HOST_BASE + 16'(16 * h) + REG_HOST_OFFSET);
+      values.push_back(32'(u.offset[h]));
+    end
+    while (addrs.size() > 0) begin
+      int i = $urandom_range(addrs.size() - 1);
+      write(addrs[i], values[i]);
+      addrs.delete(i);
+      values.delete(i);
+    end
+  endtask
+
+  // Chain lengths of every core, at most SHIFT_LENGTH so that a load sets every flop
+  function void size_cores(int shift_length, bit random_lengths);
+    for (int h = 0; h < build.num_hosts; h++) begin
+      int chains = (build.in_lanes[h] > build.out_lanes[h]) ? build.in_lanes[h] : build.out_lanes[h];
+      for (int i = 0; i < chains; i++) begin
+        int length = random_lengths ? $urandom_range(shift_length, 1) : shift_length;
+        if (ssm_core_length(h, i, length) != 0) fail("model refused a chain length");
+      end
+      ssm_core_fill(h, $urandom);
+    end
+  endfunction
+
+  // Write CTRL with START and wait until the request is decided
+  task start(output longint r);
+    bit slverr;
+    apb_write(REG_CTRL, 32'h1 << CTRL_START, 4'hF, -1, slverr, r);
+  endtask
+
+  // Wait until the current session has ended, drained or been refused, and the
+  // words it changed have left the network
+  task wait_session();
+    longint limit = vif.cycle + 4000000;
+    while (1) begin
+      if (sess != null && sess.cut_at < 0) begin
+        if (sess.refused && vif.cycle > sess.k + 1) break;
+        if (sess.q >= 0 && vif.cycle > sess.q + 2 + latency) break;
+        if (sess.e >= 0 && vif.cycle > sess.e + latency + 1 && sess.words_sent == sess.total_words) break;
+      end else if (sess == null || sess.cut_at >= 0) break;
+      if (vif.cycle > limit) fail("session did not end");
+      wait_cycles(1);
+    end
+  endtask
+
+  // Check the counts of a session that ran to its end
+  function void check_counts(session_rec s);
+    longint shifts = longint'(s.patterns + 1) * s.shift_length;
+    if (s.refused || s.q >= 0 || s.cut_at >= 0) return;
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (!active(s, h)) continue;
+      if (s.host[h].shifts_seen != shifts) begin
+        error($sformatf("host %0d shifted %0d times, expected %0d", h, s.host[h].shifts_seen, shifts));
+      end
+    end
+    if (s.words_sent != s.total_words) error("stream not fully sent");
+  endfunction
+
+  // Read back every register and a few unmapped addresses, each checked against the mirror
+  task read_all();
+    bit [31:0] data;
+    bit [15:0] addrs[$] = '{REG_ID, REG_BUILD, REG_LATENCY, REG_CTRL, REG_STATUS, REG_CFG_ERROR,
+                            REG_PROGRESS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PACKET_BITS,
+                            REG_SHIFT_LENGTH, REG_CAPTURE_PACKETS, REG_PATTERNS, REG_CAPTURE};
+    for (int h = 0; h < build.num_hosts; h++) begin
+      for (int k = 0; k < 16; k += 4) addrs.push_back(REG_HOST_BASE + 16'(16 * h + k));
+      for (int k = 0; k < 32; k += 4) addrs.push_back(REG_RESULT_BASE + 16'(32 * h + k));
+    end
+    addrs.push_back(16'h00C);
+    addrs.push_back(16'h03C);
+    addrs.push_back(REG_HOST_BASE + 16'(16 * build.num_hosts));
+    addrs.push_back(REG_RESULT_BASE + 16'(32 * build.num_hosts));
+    addrs.push_back(16'hFFFC);
+    foreach (addrs[i]) read(addrs[i], data);
+  endtask
+
+  // Run one session with the staged configuration and read everything back
+  task session(int stream_seed = -1, bit read_back = 1);
+    longint r;
+    next_stream = make_stream((stream_seed < 0) ? int'($urandom) : stream_seed, mask_mode,
+                              valid_mode);
+    start(r);
+    wait_session();
+    check_counts(sess);
+    report_session(sess);
+    if (read_back) read_all();
+  endtask
+
+  function void report_session(session_rec s);
+    string text = "";
+    if (s == null) return;
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (!active(s, h)) continue;
+      text = {text, $sformatf(" host %0d %s shifts %0d fails %0d;", h,
+                              (s.host[h].mode == MODE_UNLOAD) ? "unload" : "compare",
+                              s.host[h].shifts_seen, s.host[h].fail_count)};
+    end
+    note($sformatf("session R=%0d %s:%s", s.r, s.refused ? "refused" : (s.q >= 0 ? "aborted" :
+                   (st_fail ? "fail" : "pass")), text));
+  endfunction
+
+
+  task test_registers();
+    bit [31:0] data;
+    bit slverr;
+    longint d;
+    read_all();
+
+    // Writes to every staging register with random strobes, then back
+    for (int n = 0; n < 40; n++) begin
+      bit [15:0] addrs[$] = '{REG_PACKET_BITS, REG_SHIFT_LENGTH, REG_CAPTURE_PACKETS, REG_PATTERNS,
+                              REG_CAPTURE, REG_IRQ_ENABLE, REG_ID, REG_BUILD, REG_STATUS,
+                              REG_PROGRESS, REG_LATENCY};
+      int h = $urandom_range(build.num_hosts - 1);
+      addrs.push_back(REG_HOST_BASE + 16'(16 * h) + 16'(4 * $urandom_range(3)));
+      addrs.push_back(REG_RESULT_BASE + 16'(32 * h) + 16'(4 * $urandom_range(7)));
+      apb_write(addrs[$urandom_range(addrs.size() - 1)], $urandom, 4'($urandom), -1, slverr, d);
+    end
+    read_all();
+
+    // Unmapped and out-of-range host addresses
+    apb_write(REG_HOST_BASE + 16'(16 * build.num_hosts), $urandom, 4'hF, -1, slverr, d);
+    apb_write(16'h0FF0, $urandom, 4'hF, -1, slverr, d);
+    read(16'h0FF0, data);
+
+    // Interrupt status clears by W1C
+    write(REG_IRQ_STATUS, '1);
+    read_all();
+  endtask
+
+  // Sessions in unload, compare and mixed modes
+  task test_modes(string kind);
+    for (int n = 0; n < 3; n++) begin
+      setup_t u = empty_setup();
+      for (int h = 0; h < build.num_hosts; h++) begin
+        int mode = (kind == "unload") ? MODE_UNLOAD : (kind == "compare") ? MODE_COMPARE :
+            ((h % 2 == n % 2) ? MODE_UNLOAD : MODE_COMPARE);
+        random_host(u, h, mode);
+      end
+      u.shift_length = $urandom_range(6, 2);
+      u.patterns = $urandom_range(3, 1);
+      u.settle = $urandom_range(3, 1);
+      u.pulses = $urandom_range(4, 1);
+      u.packet_bits = 0;
+      place(u, 3);
+      u.capture_packets = min_capture_packets(u) + $urandom_range(1);
+      size_cores(u.shift_length, n == 2);
+      configure(u);
+      session();
+    end
+  endtask
+
+  task test_one_host();
+    for (int keep = 0; keep < build.num_hosts; keep++) begin
+      setup_t u = empty_setup();
+      random_host(u, keep, (keep % 2 == 0) ? MODE_COMPARE : MODE_UNLOAD);
+      u.shift_length = 3;
+      u.patterns = 2;
+      u.packet_bits = 0;
+      place(u, 5);
+      u.capture_packets = min_capture_packets(u);
+      size_cores(u.shift_length, 0);
+      configure(u);
+      session();
+    end
+  endtask
+
+  // Identical compare-mode cores on one slice, one of them with a stuck flop. Cores are
+  // identical only where their lanes are, so the hosts with the most common lanes share it.
+  task test_broadcast_fault();
+    setup_t u = empty_setup();
+    int group[$];
+    int bad;
+    for (int h = 0; h < build.num_hosts; h++) begin
+      int same[$];
+      for (int g = 0; g < build.num_hosts; g++) begin
+        if (build.in_lanes[g] == build.in_lanes[h] && build.out_lanes[g] == build.out_lanes[h]) begin
+          same.push_back(g);
+        end
+      end
+      if (same.size() > group.size()) group = same;
+    end
+    if (group.size() < 2) fail("the build has no two hosts with the same lanes");
+    bad = group[$urandom_range(group.size() - 1)];
+    foreach (group[i]) begin
+      int h = group[i];
+      u.mode[h] = MODE_COMPARE;
+      u.in_bits[h] = build.in_lanes[h];
+      u.out_bits[h] = build.out_lanes[h];
+      u.offset[h] = 1;
+    end
+    u.packet_bits = 1 + slice_of(u, group[0]) + 2;
+    if (u.packet_bits < build.bus_width) u.packet_bits = build.bus_width;
+    u.shift_length = 5;
+    u.patterns = 4;
+    u.capture_packets = min_capture_packets(u);
+    mask_mode = 0;
+    note($sformatf("%0d hosts share the slice [1, %0d)", group.size(), 1 + slice_of(u, group[0])));
+
+    // Same chains and contents in every core
+    foreach (group[i]) begin
+      int h = group[i];
+      int chains = (build.in_lanes[h] > build.out_lanes[h]) ? build.in_lanes[h] : build.out_lanes[h];
+      for (int lane_index = 0; lane_index < chains; lane_index++) begin
+        void'(ssm_core_length(h, lane_index, u.shift_length));
+      end
+      ssm_core_fill(h, 32'h1234);
+    end
+    configure(u);
+    session();
+    if (!st_pass) error("broadcast session without a fault did not pass");
+
+    // The same again with a stuck flop on both sides of one core
+    foreach (group[i]) ssm_core_fill(group[i], 32'h1234);
+    if (ssm_core_stuck(bad, SSM_SIDE_DUT, 0, 2, 1) != 0 ||
+        ssm_core_stuck(bad, SSM_SIDE_MODEL, 0, 2, 1) != 0) begin
+      fail("model refused the stuck fault");
+    end
+    note($sformatf("stuck-at-1 on host %0d lane 0 flop 2", bad));
+    session();
+    foreach (group[i]) begin
+      int h = group[i];
+      if ((sess.host[h].failed != 0) != (h == bad)) begin
+        error($sformatf("host %0d fail flag %0d", h, sess.host[h].failed));
+      end
+    end
+    if (!st_fail) error("broadcast session with a stuck flop did not fail");
+    void'(ssm_core_stuck(bad, SSM_SIDE_DUT, 0, 0, -1));
+    void'(ssm_core_stuck(bad, SSM_SIDE_MODEL, 0, 0, -1));
+  endtask
+
+  // Every compare of every host fails, so FAIL_COUNT rises at every compare
+  task test_all_fail();
+    setup_t u = empty_setup();
+    longint r;
+    for (int h = 0; h < build.num_hosts; h++) random_host(u, h, MODE_COMPARE);
+    u.shift_length = 7;
+    u.patterns = 6;
+    u.packet_bits = 0;
+    place(u, 1);
+    u.capture_packets = min_capture_packets(u);
+    mask_mode = 0;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    for (int h = 0; h < build.num_hosts; h++) begin
+      for (longint k = u.shift_length; k < (u.patterns + 1) * u.shift_length; k++) begin
+        flip_expected(next_stream, h, k, $urandom_range(u.out_bits[h] - 1));
+      end
+    end
+    start(r);
+    wait_session();
+    check_counts(sess);
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (sess.host[h].fail_count != u.patterns * u.shift_length) begin
+        error($sformatf("host %0d counted %0d failing compares of %0d", h, sess.host[h].fail_count,
+                        u.patterns * u.shift_length));
+      end
+    end
+    read_all();
+  endtask
+
+  task test_lengths(bit one_pattern, bit one_shift);
+    for (int n = 0; n < 2; n++) begin
+      setup_t u = empty_setup();
+      for (int h = 0; h < build.num_hosts; h++) random_host(u, h, (h + n) % 2 + 1);
+      u.shift_length = one_shift ? 1 : $urandom_range(5, 2);
+      u.patterns = one_pattern ? 1 : $urandom_range(5, 2);
+      u.settle = $urandom_range(2, 1);
+      u.pulses = $urandom_range(4, 1);
+      u.packet_bits = 0;
+      place(u, 2);
+      u.capture_packets = min_capture_packets(u);
+      size_cores(u.shift_length, 0);
+      configure(u);
+      session();
+    end
+  endtask
+
+  task test_shift_max();
+    setup_t u = empty_setup();
+    random_host(u, 0, MODE_UNLOAD);
+    if (build.num_hosts > 1) random_host(u, 1, MODE_COMPARE);
+    u.shift_length = MAX_SHIFT_LENGTH;
+    u.patterns = 1;
+    u.packet_bits = 0;
+    place(u, 1);
+    u.capture_packets = min_capture_packets(u);
+    valid_mode = VALID_FULL;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    session();
+  endtask
+
+  // The capture-window inequality at equality and one below
+  task test_window_boundary();
+    setup_t u = empty_setup();
+    int window;
+    for (int h = 0; h < build.num_hosts; h++) random_host(u, h, MODE_UNLOAD);
+    u.settle = 3;
+    u.pulses = 2;
+    window = capture_window(u.settle, u.pulses);
+    u.packet_bits = 0;
+    place(u, 0);
+
+    // Pick PACKET_BITS and CAPTURE_PACKETS with (C + 1) PACKET_BITS = WINDOW BW exactly
+    u.packet_bits = build.bus_width * 2;
+    while ((window * build.bus_width) % u.packet_bits != 0 ||
+           u.packet_bits < slice_total(u)) begin
+      u.packet_bits++;
+      if (u.packet_bits > window * build.bus_width) fail("no packet size meets the window at equality");
+    end
+    u.capture_packets = window * build.bus_width / u.packet_bits - 1;
+    u.shift_length = 2;
+    u.patterns = 40;
+    valid_mode = VALID_FULL;
+    note($sformatf("equality: (%0d + 1) x %0d = %0d x %0d", u.capture_packets, u.packet_bits,
+                   window, build.bus_width));
+    size_cores(u.shift_length, 0);
+    configure(u);
+    session();
+    if (sess.refused) error("start at the window equality refused");
+    report_window(u);
+
+    // One capture packet fewer is refused
+    if (u.capture_packets > 0) begin
+      u.capture_packets--;
+      configure(u);
+      session();
+      if (!sess.refused || !sess.cfg_error[ERR_WINDOW]) error("start below the window accepted");
+    end
+
+    // One packet bit fewer is refused too
+    u.capture_packets++;
+    u.packet_bits--;
+    if (u.packet_bits >= slice_total(u) && u.packet_bits >= build.bus_width) begin
+      configure(u);
+      session();
+    end
+  endtask
+
+  function int slice_total(setup_t u);
+    int last = 0;
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (u.mode[h] != MODE_OFF && u.offset[h] + slice_of(u, h) > last) last = u.offset[h] + slice_of(u, h);
+    end
+    return last;
+  endfunction
+
+  // PACKET_BITS at BUS_WIDTH and at MAX_PACKET_BITS
+  task test_packet_edges();
+    int sizes[2] = '{build.bus_width, build.max_packet_bits};
+    foreach (sizes[i]) begin
+      setup_t u = empty_setup();
+      for (int h = 0; h < build.num_hosts; h++) random_host(u, h, (h % 2 == 0) ? MODE_UNLOAD : MODE_COMPARE);
+      u.packet_bits = 0;
+      place(u, 0);
+      if (u.packet_bits > sizes[i]) begin
+        for (int h = 1; h < build.num_hosts; h++) u.mode[h] = MODE_OFF;
+        u.in_bits[0] = 1;
+        u.out_bits[0] = 1;
+        u.packet_bits = 0;
+        place(u, 0);
+      end
+      u.offset[0] = 0;
+      u.packet_bits = sizes[i];
+      u.shift_length = 3;
+      u.patterns = 2;
+      u.capture_packets = min_capture_packets(u);
+      size_cores(u.shift_length, 0);
+      configure(u);
+      session();
+    end
+  endtask
+
+  // Slices at packet bit 0, ending at PACKET_BITS, longer than a word, and two slices in a word
+  task test_slice_edges();
+    for (int n = 0; n < 3; n++) begin
+      setup_t u = empty_setup();
+      int widest = 0;
+      for (int h = 0; h < build.num_hosts; h++) begin
+        if (build.in_lanes[h] + 2 * build.out_lanes[h] > build.in_lanes[widest] +
+            2 * build.out_lanes[widest]) begin
+          widest = h;
+        end
+      end
+      u.mode[widest] = MODE_COMPARE;
+      u.in_bits[widest] = build.in_lanes[widest];
+      u.out_bits[widest] = build.out_lanes[widest];
+      u.offset[widest] = 0;
+      if (build.num_hosts > 1 && n < 2) begin
+        int other = (widest == 0) ? 1 : 0;
+        random_host(u, other, MODE_UNLOAD);
+        u.offset[other] = slice_of(u, widest) + n;
+        u.packet_bits = u.offset[other] + slice_of(u, other);
+      end else begin
+        u.packet_bits = slice_of(u, widest);
+      end
+      if (u.packet_bits < build.bus_width) begin
+        u.offset[widest] = build.bus_width - u.packet_bits;
+        for (int h = 0; h < build.num_hosts; h++) if (h != widest) u.offset[h] += u.offset[widest];
+        u.packet_bits = build.bus_width;
+      end
+      if (n == 1) u.packet_bits += build.bus_width / 2 + 1;
+
+      // One slice of nearly the whole packet, so that words hold the end of one slice
+      // and the start of the next
+      if (n == 2) begin
+        u.offset[widest] = 0;
+        u.packet_bits = ((slice_of(u, widest) > build.bus_width) ? slice_of(u, widest) :
+                         build.bus_width) + 1;
+      end
+      u.shift_length = 3;
+      u.patterns = 2;
+      u.capture_packets = min_capture_packets(u);
+      size_cores(u.shift_length, 0);
+      configure(u);
+      session();
+    end
+  endtask
+
+  task test_valid(valid_e mode);
+    valid_mode = mode;
+    test_modes("mixed");
+  endtask
+
+  // A valid base configuration for the error tests: every host active, side by side
+  function setup_t base_setup();
+    setup_t u = empty_setup();
+    for (int h = 0; h < build.num_hosts; h++) begin
+      u.mode[h] = (h % 2 == 0) ? MODE_UNLOAD : MODE_COMPARE;
+      u.in_bits[h] = 1;
+      u.out_bits[h] = 1;
+    end
+    u.packet_bits = 0;
+    place(u, 0);
+    u.shift_length = 2;
+    u.patterns = 1;
+    u.capture_packets = min_capture_packets(u);
+    return u;
+  endfunction
+
+  // Start a configuration that must be refused and check its causes
+  task refuse(setup_t u, int cause, string what);
+    note($sformatf("refused start: %s", what));
+    configure(u);
+    session(-1, 0);
+    if (!sess.refused || !sess.cfg_error[cause]) begin
+      error($sformatf("%s: CFG_ERROR 0x%03h lacks bit %0d", what, sess.cfg_error, cause));
+    end
+    read(REG_CFG_ERROR, last_read);
+    read(REG_STATUS, last_read);
+  endtask
+
+  task test_cfg_refused();
+    setup_t u;
+    int h = build.num_hosts - 1;
+
+    u = base_setup();
+    for (int g = 0; g < build.num_hosts; g++) u.mode[g] = MODE_OFF;
+    refuse(u, ERR_NO_HOST, "no host active");
+    u = base_setup();
+    u.packet_bits = build.bus_width - 1;
+    if (slice_total(u) <= u.packet_bits) refuse(u, ERR_PACKET_BITS, "PACKET_BITS below BUS_WIDTH");
+    u = base_setup();
+    u.packet_bits = build.max_packet_bits + 1;
+    u.capture_packets = 0;
+    refuse(u, ERR_PACKET_BITS, "PACKET_BITS above MAX_PACKET_BITS");
+    u = base_setup();
+    u.offset[h] = u.packet_bits - slice_of(u, h) + 1;
+    refuse(u, ERR_SLICE_END, "slice ends beyond PACKET_BITS");
+    u = base_setup();
+    u.in_bits[0] = 0;
+    refuse(u, ERR_LANES, "IN_BITS of zero");
+    u = base_setup();
+    u.out_bits[h] = 0;
+    refuse(u, ERR_LANES, "OUT_BITS of zero");
+    u = base_setup();
+    u.in_bits[0] = build.in_lanes[0] + 1;
+    u.packet_bits = 0;
+    place(u, 0);
+    u.capture_packets = min_capture_packets(u);
+    refuse(u, ERR_LANES, "IN_BITS above IN_LANES");
+    u = base_setup();
+    u.out_bits[h] = build.out_lanes[h] + 1;
+    u.packet_bits = 0;
+    place(u, 0);
+    u.capture_packets = min_capture_packets(u);
+    refuse(u, ERR_LANES, "OUT_BITS above OUT_LANES");
+    u = base_setup();
+    u.shift_length = 0;
+    refuse(u, ERR_SHIFT_LENGTH, "SHIFT_LENGTH of zero");
+    u.shift_length = MAX_SHIFT_LENGTH + 1;
+    refuse(u, ERR_SHIFT_LENGTH, "SHIFT_LENGTH above 4,096");
+    u = base_setup();
+    u.patterns = 0;
+    refuse(u, ERR_PATTERNS, "PATTERNS of zero");
+    u.patterns = MAX_PATTERNS + 1;
+    refuse(u, ERR_PATTERNS, "PATTERNS above 2^24");
+    u = base_setup();
+    u.settle = 0;
+    refuse(u, ERR_SETTLE, "SETTLE of zero");
+    u = base_setup();
+    u.pulses = 0;
+    refuse(u, ERR_PULSES, "CAPTURE_PULSES of zero");
+    u.pulses = 5;
+    u.capture_packets = 100;
+    refuse(u, ERR_PULSES, "CAPTURE_PULSES above four");
+    u = base_setup();
+    if (u.capture_packets > 0) begin
+      u.capture_packets--;
+      refuse(u, ERR_WINDOW, "capture packets below the window");
+    end
+    u = base_setup();
+    u.mode[h] = MODE_RESERVED;
+    refuse(u, ERR_MODE, "MODE 3");
+
+    // Unload slices that overlap another active slice, and compare slices that may
+    if (build.num_hosts > 1) begin
+      u = base_setup();
+      u.mode[0] = MODE_UNLOAD;
+      u.mode[1] = MODE_COMPARE;
+      u.packet_bits = 0;
+      place(u, 0);
+      u.offset[1] = u.offset[0] + slice_of(u, 0) - 1;
+      u.capture_packets = min_capture_packets(u) + 1;
+      refuse(u, ERR_OVERLAP, "unload slice overlapping a compare slice by one bit");
+      u.mode[1] = MODE_UNLOAD;
+      u.offset[1] = u.offset[0];
+      refuse(u, ERR_OVERLAP, "two unload slices on one range");
+      u.mode[0] = MODE_COMPARE;
+      u.mode[1] = MODE_COMPARE;
+      u.offset[1] = u.offset[0] + 1;
+      configure(u);
+      size_cores(u.shift_length, 0);
+      session();
+      if (sess.refused) error("overlapping compare slices refused");
+      u.mode[0] = MODE_UNLOAD;
+      u.mode[1] = MODE_UNLOAD;
+      u.offset[1] = u.offset[0] + slice_of(u, 0);
+      configure(u);
+      session();
+      if (sess.refused) error("adjacent unload slices refused");
+    end
+
+    // Every cause at once
+    u = base_setup();
+    u.packet_bits = build.max_packet_bits + 1;
+    u.shift_length = 0;
+    u.patterns = 0;
+    u.settle = 0;
+    u.pulses = 7;
+    u.capture_packets = 0;
+    u.in_bits[0] = 0;
+    u.offset[0] = 4095;
+    if (build.num_hosts > 1) u.offset[1] = 4095;
+    u.mode[h] = MODE_RESERVED;
+    refuse(u, ERR_PULSES, "many causes at once");
+    read_all();
+
+    // An abort before K hides the outcome of the check
+    begin
+      apb_txn go;
+      longint r0 = vif.cycle + 4;
+      note("abort during the check of a configuration that is refused");
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      go = post(REG_CTRL, 1, 32'h1 << CTRL_START, r0);
+      abort_at(r0 + 3, "before K");
+      if (cfg_error != 0 || st_cfg_err) error("abort before K left a configuration error");
+    end
+  endtask
+
+  // Configuration writes while busy, in a session and in an abort's drain
+  task test_busy_writes();
+    setup_t u = base_setup();
+    bit [15:0] addrs[$] = '{REG_PACKET_BITS, REG_SHIFT_LENGTH, REG_CAPTURE_PACKETS, REG_PATTERNS,
+                            REG_CAPTURE};
+    bit slverr;
+    longint d;
+    longint r;
+    for (int h = 0; h < build.num_hosts; h++) begin
+      addrs.push_back(REG_HOST_BASE + 16'(16 * h) + REG_HOST_CFG);
+      addrs.push_back(REG_HOST_BASE + 16'(16 * h) + REG_HOST_OFFSET);
+    end
+    u.shift_length = 6;
+    u.patterns = 3;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    start(r);
+    foreach (addrs[i]) begin
+      apb_write(addrs[i], $urandom, 4'($urandom), -1, slverr, d);
+      if (!slverr && busy(d)) error("configuration write while busy accepted");
+    end
+    write(REG_IRQ_ENABLE, $urandom);
+    read_all();
+    wait_session();
+    check_counts(sess);
+    read_all();
+
+    // The same in the drain of an abort
+    configure(u);
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    start(r);
+    wait_until(sess.a + 4);
+    write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    foreach (addrs[i]) begin
+      if (!draining(vif.cycle + 2)) break;
+      apb_write(addrs[i], $urandom, 4'hF, -1, slverr, d);
+    end
+    wait_session();
+    read_all();
+  endtask
+
+  // Starts while busy, in the drain of an abort, and with START and ABORT in one write
+  task test_start_busy();
+    setup_t u = base_setup();
+    longint r;
+    u.shift_length = 5;
+    u.patterns = 3;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    start(r);
+    write(REG_CTRL, 32'h1 << CTRL_START);
+    wait_until(sess.a + 10);
+    write(REG_CTRL, 32'h1 << CTRL_START);
+    read(REG_STATUS, last_read);
+    read(REG_IRQ_STATUS, last_read);
+    wait_session();
+    check_counts(sess);
+    read_all();
+
+    // START and ABORT together on a busy block abort it and flag the start
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    start(r);
+    wait_until(sess.a + 6);
+    write(REG_CTRL, (32'h1 << CTRL_START) | (32'h1 << CTRL_ABORT));
+
+    // A start during the drain is ignored and flagged
+    write(REG_CTRL, 32'h1 << CTRL_START);
+    wait_session();
+    read_all();
+
+    // START and ABORT together on an idle block start it
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    write(REG_CTRL, (32'h1 << CTRL_START) | (32'h1 << CTRL_ABORT));
+    wait_session();
+    check_counts(sess);
+    read_all();
+  endtask
+
+  // Wait until a host of the current session has shifted a given number of times
+  task wait_shifts(int h, int count);
+    longint limit = vif.cycle + 200000;
+    while (sess.host[h].shifts_seen < count) begin
+      if (vif.cycle > limit) fail("shifts did not come");
+      wait_cycles(1);
+    end
+  endtask
+
+  // Abort at a decision cycle and wait for the drain
+  task abort_at(longint q, string where);
+    apb_txn t;
+    note($sformatf("abort %s, decision cycle %0d", where, q));
+    t = post(REG_CTRL, 1, 32'h1 << CTRL_ABORT, q);
+    while (!t.complete) wait_cycles(1);
+    wait_session();
+    if (sess.q != q) error($sformatf("abort %s did not act", where));
+    read_all();
+  endtask
+
+  task test_abort_phases();
+    setup_t u = base_setup();
+    int h = 0;
+    longint r;
+    u.shift_length = 6;
+    u.patterns = 3;
+    u.settle = 3;
+    u.pulses = 2;
+    u.capture_packets = min_capture_packets(u) + 2;
+    for (int phase = 0; phase < 4; phase++) begin
+      size_cores(u.shift_length, 0);
+      configure(u);
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      start(r);
+      case (phase)
+        0: begin
+          wait_shifts(h, 3);
+          abort_at(vif.cycle + 2, "in the first load");
+        end
+        1: begin
+          wait_shifts(h, u.shift_length);
+          abort_at(vif.cycle + 2, "in the capture window");
+        end
+        2: begin
+          wait_shifts(h, u.patterns * u.shift_length + 2);
+          abort_at(vif.cycle + 2, "in the final unload");
+        end
+        default: begin
+          // E is known once the trailer word is sent, and the last shift comes at least
+          // three cycles before E - 1, where an abort is arbitrated at the latest
+          while (sess.e < 0) wait_cycles(1);
+          abort_at(sess.e - 3, "in the trailer");
+          if (sess.host[h].shifts_seen != (u.patterns + 1) * u.shift_length) begin
+            error("abort in the trailer came before the last shift");
+          end
+        end
+      endcase
+
+      // The next session runs to its end
+      configure(u);
+      session();
+    end
+  endtask
+
+  // Abort at every cycle from the start request through the first network latency
+  // after ssn_active rises, then restart as soon as the drain allows
+  task test_abort_sweep();
+    setup_t u = base_setup();
+    longint r0;
+    longint span;
+    u.shift_length = 3;
+    u.patterns = 2;
+    u.settle = 2;
+    u.capture_packets = min_capture_packets(u);
+    valid_mode = VALID_FULL;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    span = build.num_hosts + 4 + u.settle + latency + 2;
+    for (longint delta = 3; delta <= span; delta++) begin
+      apb_txn go;
+      apb_txn stop;
+      apb_txn early;
+      apb_txn again;
+      longint q;
+      wait_cycles(2);
+      r0 = vif.cycle + 3;
+      q = r0 + delta;
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      go = post(REG_CTRL, 1, 32'h1 << CTRL_START, r0);
+      stop = post(REG_CTRL, 1, 32'h1 << CTRL_ABORT, q);
+
+      // Restart in the first cycle the drain allows, or try one cycle early first, which
+      // is ignored and flagged
+      if (delta % 2 == 0) begin
+        again = post(REG_CTRL, 1, 32'h1 << CTRL_START, q + latency + 1);
+      end else begin
+        early = post(REG_CTRL, 1, 32'h1 << CTRL_START, q + latency);
+        again = post(REG_CTRL, 1, 32'h1 << CTRL_START, q + latency + 3);
+      end
+      while (!stop.complete) wait_cycles(1);
+      if (sess.q != q) error($sformatf("abort at R + %0d did not act", delta));
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      while (!again.complete) wait_cycles(1);
+      if (sess.r != again.decision) begin
+        error($sformatf("restart after the abort at R + %0d not accepted", delta));
+      end
+      wait_session();
+      check_counts(sess);
+
+      // The early start shows in IRQ_STATUS until it is cleared
+      read(REG_IRQ_STATUS, last_read);
+      write(REG_IRQ_STATUS, 32'h1F);
+      if (delta % 8 == 0) read_all();
+    end
+    read_all();
+  endtask
+
+  // An aborted load leaves old bits in the chains, which the restart must not show
+  task test_restart_same();
+    setup_t u = empty_setup();
+    session_rec first;
+    int core_seed = $urandom;
+    for (int h = 0; h < build.num_hosts; h++) begin
+      random_host(u, h, (h % 2 == 0) ? MODE_UNLOAD : MODE_COMPARE);
+    end
+    u.shift_length = 6;
+    u.patterns = 3;
+    u.packet_bits = 0;
+    place(u, 2);
+    u.capture_packets = min_capture_packets(u);
+    mask_mode = 0;
+    for (int round = 0; round < 2; round++) begin
+      session_rec copy;
+      longint r;
+      bit nonzero = 0;
+
+      // Uninterrupted run from freshly filled cores
+      size_cores(u.shift_length, 0);
+      for (int h = 0; h < build.num_hosts; h++) ssm_core_fill(h, core_seed + h);
+      configure(u);
+      session();
+      first = sess;
+
+      // Same cores and stream, aborted in the first load
+      for (int h = 0; h < build.num_hosts; h++) ssm_core_fill(h, core_seed + h);
+      copy = replay(first);
+      next_stream = copy;
+      start(r);
+      wait_shifts(0, u.shift_length / 2 + round);
+      abort_at(vif.cycle + 2, "in the first load");
+      for (int h = 0; h < build.num_hosts; h++) begin
+        for (int i = 0; i < build.out_lanes[h]; i++) begin
+          for (int p = 0; p < u.shift_length; p++) begin
+            if (ssm_core_bit(h, SSM_SIDE_DUT, i, p) == 1) nonzero = 1;
+          end
+        end
+      end
+      if (!nonzero) error("the aborted load left every chain zero");
+
+      // Restart with the same stream under other gaps
+      valid_mode = (round == 0) ? VALID_BURST : VALID_ALTERNATE;
+      next_stream = replay(first);
+      start(r);
+      wait_session();
+      check_counts(sess);
+      compare_runs(first, sess);
+      read_all();
+    end
+  endtask
+
+  // A session with the stream of an earlier one
+  function session_rec replay(session_rec s);
+    session_rec copy = new();
+    copy.stream = s.stream;
+    copy.valid_mode = valid_mode;
+    return copy;
+  endfunction
+
+  // Compare the out streams and results of two runs of one stream. Bits past the last
+  // packet are idle fill and differ from run to run.
+  function void compare_runs(session_rec a, session_rec b);
+    int errors_before = errors;
+    longint bits = a.total_packets * a.packet_bits;
+    if (a.out_words.size() != b.out_words.size()) begin
+      error($sformatf("restart sent %0d words out, the first run %0d", b.out_words.size(),
+                      a.out_words.size()));
+    end
+    foreach (a.out_words[w]) begin
+      bit [63:0] used = width_mask(build.bus_width);
+      if (bits - w * build.bus_width < build.bus_width) used = width_mask(bits - w * build.bus_width);
+      if (!b.out_words.exists(w) || ((b.out_words[w] ^ a.out_words[w]) & used) != 0) begin
+        error($sformatf("restart out word %0d differs from the first run", w));
+        break;
+      end
+    end
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (a.host[h].fail_count != b.host[h].fail_count || a.host[h].failed != b.host[h].failed ||
+          a.host[h].first_mask != b.host[h].first_mask) begin
+        error($sformatf("host %0d results of the restart differ from the first run", h));
+      end
+    end
+    if (errors == errors_before) begin
+      note($sformatf("restart equals the first run: %0d out words", a.out_words.size()));
+    end
+  endfunction
+
+  // Reset in mid-stream, then an access and a bus word in the first cycle after it
+  task test_reset_mid();
+    for (int n = 0; n < 2; n++) begin
+      setup_t u = base_setup();
+      longint r;
+      longint cut;
+      int length = $urandom_range(4, 1);
+      apb_txn t;
+      u.shift_length = 5;
+      u.patterns = 3;
+      size_cores(u.shift_length, 0);
+      configure(u);
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      start(r);
+      wait_shifts(0, $urandom_range(12, 2));
+      cut = vif.cycle + $urandom_range(5, 2);
+      note($sformatf("rst_n low for %0d cycles from cycle %0d", length, cut));
+      reset_pulse(cut, length);
+      force_valid_at[cut+length] = 1;
+      wait_until(cut - 1);
+      t = post(REG_ID, 0, 0, cut + length + 1);
+      while (!t.complete) wait_cycles(1);
+      if (t.rdata != ID_VALUE) error("ID read in the first cycle after reset failed");
+      read_all();
+      configure(u);
+      session();
+    end
+  endtask
+
+  // Reset in the decision and in the completion cycle of an APB write
+  task test_reset_apb();
+    for (int n = 0; n < 2; n++) begin
+      apb_txn t;
+      apb_txn after;
+      longint d = vif.cycle + 4;
+      t = post(REG_PACKET_BITS, 1, $urandom_range(200, 20), d);
+      reset_pulse(d + n, 2);
+      after = post(REG_PACKET_BITS, 0, 0, d + n + 3);
+      while (!after.complete) wait_cycles(1);
+      if (after.rdata != 0) error("a write cut by reset left its value");
+      read_all();
+    end
+
+    // A configuration write in the first cycle after reset
+    begin
+      apb_txn t;
+      longint d = vif.cycle + 4;
+      reset_pulse(d, 1);
+      t = post(REG_SHIFT_LENGTH, 1, 32'd7, d + 2);
+      while (!t.complete) wait_cycles(1);
+      read_all();
+    end
+    test_modes("mixed");
+  endtask
+
+  // Measure the stated targets and print them
+  task test_targets();
+    setup_t u = empty_setup();
+    longint sent_at;
+    longint seen_at = -1;
+    longint words;
+
+    // Network latency of one lone word on a quiet bus
+    bus_quiet = 1;
+    wait_cycles(latency + 2);
+    sent_at = vif.cycle + 2;
+    force_valid_at[sent_at] = 1;
+    while (vif.cycle < sent_at + 4 * latency && seen_at < 0) begin
+      wait_cycles(1);
+      if (vif.cycle > sent_at && vif.out_valid === 1'b1) seen_at = vif.cycle;
+    end
+    $display("TARGET latency: a word on ssn_in in cycle %0d left in cycle %0d, %0d cycles (NETWORK_LATENCY %0d)",
+             sent_at, seen_at, seen_at - sent_at, latency);
+    if (seen_at - sent_at != latency) error("network latency differs from NETWORK_LATENCY");
+    bus_quiet = 0;
+
+    // Full-rate session with every host active
+    for (int h = 0; h < build.num_hosts; h++) random_host(u, h, (h % 2 == 0) ? MODE_UNLOAD : MODE_COMPARE);
+    u.shift_length = 8;
+    u.patterns = 4;
+    u.settle = 2;
+    u.pulses = 3;
+    u.packet_bits = 0;
+    place(u, 3);
+    u.packet_bits += 3;
+    u.capture_packets = min_capture_packets(u);
+    valid_mode = VALID_FULL;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    session();
+    words = (sess.total_packets * sess.packet_bits + build.bus_width - 1) / build.bus_width;
+    $display("TARGET bus rate: %0d packets of %0d bits in %0d valid words (ceil(T*PACKET_BITS/BW) = %0d), one per cycle in cycles %0d to %0d, no stall",
+             sess.total_packets, sess.packet_bits, sess.words_sent, words, sess.first_word_cycle,
+             sess.last_word_cycle);
+    if (sess.words_sent != words || sess.last_word_cycle - sess.first_word_cycle + 1 != words) begin
+      error("session words differ from ceil(T*PACKET_BITS/BW)");
+    end
+    for (int h = 0; h < build.num_hosts; h++) begin
+      $display("TARGET host %0d: sees the bus %0d cycles after ssn_in (D(h) = %0d), %0d shifts (expected %0d)",
+               h, measured_host_delay[h], delay[h], sess.host[h].shifts_seen,
+               (u.patterns + 1) * u.shift_length);
+      if (measured_host_delay[h] != delay[h]) error($sformatf("host %0d delay differs from D(h)", h));
+      if (h + 1 < build.num_hosts) begin
+        $display("TARGET hop %0d: host %0d to host %0d takes %0d cycles (4 + HOP %0d)", h, h,
+                 h + 1, measured_host_delay[h+1] - measured_host_delay[h], build.hop[h]);
+      end
+    end
+    report_window(u);
+  endtask
+
+  function void report_window(setup_t u);
+    longint least = -1;
+    longint most = -1;
+    int window = capture_window(u.settle, u.pulses);
+    foreach (measured_window[i]) begin
+      if (least < 0 || measured_window[i] < least) least = measured_window[i];
+      if (measured_window[i] > most) most = measured_window[i];
+    end
+    $display("TARGET capture window: last shift to next shift %0d to %0d cycles over %0d windows (WINDOW %0d)",
+             least, most, measured_window.size(), window);
+    if (least >= 0 && least < window) error("a capture window shorter than WINDOW");
+    foreach (measured_settle[i]) begin
+      if (measured_settle[i] != u.settle) begin
+        error($sformatf("scan_en low %0d cycles before a capture pulse, SETTLE %0d",
+                        measured_settle[i], u.settle));
+        break;
+      end
+    end
+    $display("TARGET settle: scan_en low exactly %0d cycles before each of %0d first capture pulses",
+             u.settle, measured_settle.size());
+  endfunction
+
+  // Run a session until its end cycle is known, then place requests around E
+  task session_to_end(setup_t u, output longint e);
+    longint r;
+    configure(u);
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    start(r);
+    while (sess.e < 0) wait_cycles(1);
+    e = sess.e;
+  endtask
+
+  task test_requests_meet();
+    setup_t u = base_setup();
+    longint e;
+    apb_txn t;
+    apb_txn w1c;
+    u.shift_length = 4;
+    u.patterns = 2;
+    valid_mode = VALID_FULL;
+    size_cores(u.shift_length, 0);
+    write(REG_IRQ_ENABLE, 32'h1F);
+
+    note("start arbitrated in E - 1: ignored");
+    session_to_end(u, e);
+    t = post(REG_CTRL, 1, 32'h1 << CTRL_START, e - 2);
+    wait_session();
+    read_all();
+
+    note("start arbitrated in E: accepted");
+    session_to_end(u, e);
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    t = post(REG_CTRL, 1, 32'h1 << CTRL_START, e - 1);
+    while (!t.complete) wait_cycles(1);
+    if (sess.r != e - 1) error("start arbitrated in E not accepted");
+    wait_session();
+    read_all();
+
+    note("abort arbitrated in E - 1: acts, done does not rise");
+    session_to_end(u, e);
+    t = post(REG_CTRL, 1, 32'h1 << CTRL_ABORT, e - 2);
+    wait_session();
+    if (sess.q != e - 2) error("abort arbitrated in E - 1 did not act");
+    read_all();
+
+    note("abort arbitrated in E: nothing");
+    session_to_end(u, e);
+    t = post(REG_CTRL, 1, 32'h1 << CTRL_ABORT, e - 1);
+    wait_session();
+    if (sess.q >= 0) error("abort arbitrated in E acted");
+    read_all();
+
+    note("configuration write in E - 1: refused, and W1C of DONE against its event");
+    session_to_end(u, e);
+    t = post(REG_PACKET_BITS, 1, 32'd77, e - 1);
+    w1c = post(REG_IRQ_STATUS, 1, 32'h1F, e + 2);
+    wait_session();
+    while (!w1c.complete) wait_cycles(1);
+    session_to_end(u, e);
+    w1c = post(REG_IRQ_STATUS, 1, 32'h1F, e - 1);
+    wait_session();
+    read_all();
+
+    note("configuration write three cycles before R: part of the session");
+    begin
+      longint r;
+      apb_txn cfg;
+      apb_txn go;
+      u.shift_length = 5;
+      r = vif.cycle + 8;
+      cfg = post(REG_SHIFT_LENGTH, 1, 32'd5, r - 3);
+      while (!cfg.complete) wait_cycles(1);
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      go = post(REG_CTRL, 1, 32'h1 << CTRL_START, r);
+      u.shift_length = 9;
+      while (!go.complete) wait_cycles(1);
+      write(REG_SHIFT_LENGTH, 32'd9);
+      wait_session();
+      if (sess.shift_length != 5) error("write before R not part of the session");
+      read_all();
+    end
+  endtask
+
+  // Random configurations, gaps, masks and aborts, with register reads while sessions run
+  task test_random(int sessions);
+    void'($value$plusargs("sessions=%d", sessions));
+    for (int n = 0; n < sessions; n++) begin
+      setup_t u = empty_setup();
+      int active_hosts = 0;
+      int kind = $urandom_range(5);
+      longint r;
+      for (int h = 0; h < build.num_hosts; h++) begin
+        int mode = $urandom_range(2);
+        if (mode != MODE_OFF) begin
+          random_host(u, h, mode);
+          active_hosts++;
+        end
+      end
+      if (active_hosts == 0) random_host(u, $urandom_range(build.num_hosts - 1), MODE_UNLOAD);
+      u.shift_length = $urandom_range(10, 1);
+      u.patterns = $urandom_range(5, 1);
+      u.settle = $urandom_range(4, 1);
+      u.pulses = $urandom_range(4, 1);
+      u.packet_bits = 0;
+      place(u, 4);
+      u.packet_bits += $urandom_range(build.bus_width);
+      if (u.packet_bits > build.max_packet_bits) u.packet_bits = build.max_packet_bits;
+      u.capture_packets = min_capture_packets(u) + $urandom_range(2);
+      valid_mode = valid_e'($urandom_range(3));
+      mask_mode = $urandom_range(1);
+      size_cores(u.shift_length, $urandom_range(1));
+      configure(u);
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      start(r);
+      if (sess.refused) begin
+        wait_session();
+        continue;
+      end
+
+      // Abort at a random shift, read the result registers while the session runs, or
+      // just let it end
+      wait_shifts(sess.lowest_active, $urandom_range(u.shift_length * u.patterns, 1));
+      if (kind == 0 && (sess.e < 0 || vif.cycle + 3 < sess.e - 1)) begin
+        abort_at(vif.cycle + 2, "at random");
+      end else begin
+        if (kind < 3) begin
+          for (int h = 0; h < build.num_hosts; h++) begin
+            for (int k = 0; k < 20; k += 4) read(REG_RESULT_BASE + 16'(32 * h + k), last_read);
+          end
+          read(REG_PROGRESS, last_read);
+          read(REG_STATUS, last_read);
+        end
+        wait_session();
+        check_counts(sess);
+      end
+      if (n % 4 == 3) read_all();
+    end
+    read_all();
+  endtask
+endclass
