@@ -46,7 +46,7 @@ summary:
 	@scripts/summary.sh
 
 # Lint every build with Verilator -Wall and slang
-lint: $(addprefix lint-,$(BUILDS)) mbist-lint
+lint: $(addprefix lint-,$(BUILDS)) mbist-lint ssn-lint
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@$(CHECK) verilator-lint-$* $(VERILATOR) --lint-only -Wall --top-module rlb_top \
@@ -54,7 +54,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@$(CHECK) slang-lint-$* $(SLANG) --top rlb_top $(PARAMS_$*) $(CHECKERS)
 
 # Elaborate every build in Yosys and reject latches, loops, undriven and multiply driven nets
-elab: $(addprefix elab-,$(BUILDS)) mbist-elab
+elab: $(addprefix elab-,$(BUILDS)) mbist-elab ssn-elab
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(CHECK) yosys-elab-$* env TMPDIR=/tmp $(YOSYS) -q -p \
@@ -62,7 +62,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # Self-checking tests
-test: model-test unit-test-parallel top-test galois-check icarus-test-small encode-check mbist-test
+test: model-test unit-test-parallel top-test galois-check icarus-test-small encode-check mbist-test \
+  ssn-test
 
 # Build and run the unit testbenches side by side
 unit-test-parallel:
@@ -79,7 +80,7 @@ include dv/tb/tb.mk
 include dv/cut/cut.mk
 include dv/cut/topup.mk
 include dv/mbist/mbist.mk
--include dv/ssn/ssn.mk
+include dv/ssn/ssn.mk
 include dv/mutants.mk
 include dv/icarus/icarus.mk
 include dv/coverage/coverage.mk
