@@ -613,3 +613,168 @@ document.
      - Medium
      - Both specifications have a Port timing section.
      - Document change only.
+
+Streaming-scan network
+----------------------
+
+The plan of the streaming-scan network was reviewed before design work by
+working a full session at ``BUS_WIDTH`` 8 with ``PACKET_BITS`` 10, 9 and 8 and
+two hosts word by word, and its specification was reviewed again against the
+requirements and the plan, without the RTL, before the top-level tests were
+final. Test names below are those of ``dv/tests/cases/ssn_tests.list``
+(``ssn``), the node testbench (``node``) and the reference model's self-test
+(``model``), all run by ``make test``.
+
+Review of the plan
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SN1
+     - Four hosts, two repeater stages per hop, host latency 4: host 3 sees
+       the bus 18 cycles after the input. An abort at *t* = 6 leaves the
+       session's marker in the hop between hosts 0 and 1, a new start at *t*
+       = 8 has every host waiting for a marker, and host 3 takes the old one
+       and counts old words as packet 0.
+     - High
+     - After an abort the block stays busy for ``NETWORK_LATENCY`` cycles
+       before it accepts a start, and the abort bound includes that drain.
+     - ``ssn`` abort_sweep on the small, SoC and odd builds (the odd build
+       has two repeater stages on every hop): an abort in every cycle of the
+       first network latency after a start, an immediate restart against the
+       model, and a start one cycle before the drain ends ignored and
+       flagged. ``model`` SN1 case. Bound assertions a_drain_length and
+       a_drain_no_start.
+   * - SN2
+     - ``BUS_WIDTH`` 8, ``PACKET_BITS`` 12, ``SHIFT_LENGTH`` 1,
+       ``CAPTURE_PACKETS`` 4, slice [0, 8): the gap from a pattern's last
+       shift to the next alternates 8, 7, 8 words, so a check at one slice
+       position accepts a window of 8 cycles that a later pattern breaks.
+     - Medium
+     - The start check takes the worst alignment: (``CAPTURE_PACKETS`` + 1)
+       · ``PACKET_BITS`` ≥ ``WINDOW`` · ``BUS_WIDTH``.
+     - ``ssn`` window_boundary: accepted at equality and refused one packet
+       below, and 40 patterns at full rate at equality with every window
+       exactly ``WINDOW`` cycles. ``model`` SN2 case. Bound assertion
+       a_shift_scan_en (no shift within ``SETTLE`` cycles of scan_en rising)
+       in every run.
+   * - SN3
+     - One unload host, chain length 4, ``SHIFT_LENGTH`` 4: a run aborted
+       after two shifts leaves [d1 d0 0 0], so after a restart sample 2 is d0
+       where an uninterrupted run gives 0, and packet 3's out bit differs.
+     - Medium
+     - The out bits of shift packets 0 to ``SHIFT_LENGTH`` are zero and their
+       expected and mask bits are ignored. Chains may be at most
+       ``SHIFT_LENGTH`` long.
+     - ``ssn`` restart_same: aborted in mid-load with the chains checked
+       nonzero, in unload and compare mode with every mask bit set, then
+       restarted. Out stream and results equal the model's uninterrupted run.
+   * - SN4
+     - ``rst_n`` falls in the access phase of a write: ``pready`` is high in
+       that cycle, the master completes, and the reset wins at the edge, so
+       the write is lost; ``ssn_out_valid`` is high in that cycle too.
+     - Low
+     - The reset takes hold at the first edge at which ``rst_n`` is low, and
+       the specification states that a transfer completing in that cycle is
+       lost.
+     - ``ssn`` reset_apb and reset_mid, with an APB access and a bus word in
+       the first cycle after the reset.
+   * - SN5
+     - ``PATTERNS`` 2\ :sup:`20` − 1 and ``SHIFT_LENGTH`` 4,096 on a dead core
+       made exactly 2\ :sup:`32` failing compares, and a wrapping count read
+       0 with ``fail`` set. Since SN3 the first load is not compared, so the
+       case gives 2\ :sup:`32` − 4,096 compares, and ``PATTERNS`` 2\ :sup:`20`
+       gives 2\ :sup:`32` (SS3).
+     - Low
+     - The count saturates at 2\ :sup:`32` − 1.
+     - ``make formal-ssn_count``: from any count value, the count never
+       decreases, steps by at most one and holds at its maximum, proved by
+       k-induction, and the proof fails on a wrapping count planted in a
+       copy. Bound assertions a_count_monotonic, a_count_step and
+       a_count_saturates in every run. No simulation reaches the maximum.
+
+Review of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SS1
+     - The specification gave the SoC build a network latency of 17, and its
+       own formula gives 1 + 4 · 4 + 2 = 19. A model written from the number
+       and RTL written from the formula disagree on every output word, the
+       drain and the abort bound.
+     - Medium
+     - 19, given once beside the formula.
+     - ``ssn`` targets on the SoC build measures 19, and on the small, odd
+       and wide builds 9, 19 and 6.
+   * - SS2
+     - SoC build, host 0 unloading slice [1008, 1024) of a 1,024-bit packet:
+       host 0 finishes when its trailer's word leaves host 0, so ``done``
+       rises 13 cycles before that word reaches ``ssn_out``. A receiver that
+       stops at ``done`` loses the last responses.
+     - Low
+     - The specification states that the last changed word leaves
+       ``ssn_out`` no later than *E* + ``NETWORK_LATENCY`` − 6 and that a
+       receiver takes the out stream by its word count. ``done`` is
+       unchanged.
+     - Every ``ssn`` test compares each output word with the model in every
+       cycle, after ``done`` too. No test measures the bound itself.
+   * - SS3
+     - The SN5 case no longer reaches the count's limit after SN3 (2\
+       :sup:`32` − 4,096 counted compares).
+     - Low
+     - The SN5 row gives both figures.
+     - ``make formal-ssn_count``, which starts from any count value.
+   * - SS4
+     - A CTRL write with ``START`` and ``ABORT`` on a busy block: the
+       specification did not say whether the dropped start is flagged.
+     - Low
+     - It is ignored and flagged like any start on a busy block.
+     - ``ssn`` start_busy, on an idle and a busy block.
+   * - SS5
+     - ``rst_n`` low in cycles 10 to 14: "the cycle after ``rst_n`` rises"
+       could be 15 or 16, and input registration could move both ends.
+     - Low
+     - ``rst_n`` acts on the flops directly, and the first cycle with it high
+       again is a normal cycle.
+     - ``ssn`` reset_apb and reset_mid.
+   * - SS6
+     - "``scan_en`` rises one cycle after the last pulse" contradicted the
+       cycle given, which is two after it, and the settle rule did not say
+       whether the rise cycle counts.
+     - Low
+     - The window is given in cycles only, with an idle cycle after the last
+       pulse, and ``shift_en`` is low in *r* to *r* + ``SETTLE`` − 1.
+     - ``ssn`` window_boundary and the bound assertions a_window_start and
+       a_scan_en_after_capture.
+   * - SS7
+     - ``FIRST_PATTERN`` and ``FIRST_SHIFT`` had no formula: sample 9 with
+       ``S`` = 4 could read pattern 1 or 2 and shift 1, 9 or 10.
+     - Low
+     - floor(*k* / ``S``) − 1 and *k* mod ``S`` for sample *k*.
+     - ``ssn`` broadcast_fault and all_fail read them back against the
+       model after every session.
+
+The review also worked through and found sound: the network latency of the
+small build and of 16 hosts with two repeater stages on every hop (97), the
+field widths at their largest legal values, the capture window at equality in
+every alignment (about 20,000 random configurations in a script), the
+insertion of out bits when one word holds the end of one slice and the start
+of the next, the abort's cycles in every phase and the drain against markers
+in flight, the restart rule, the requests that meet, and the overlap rule. It
+did not check the port timing budgets or sessions with idle words inside a
+slice.
