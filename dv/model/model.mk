@@ -38,19 +38,21 @@ $(MODEL_LIB): $(MODEL_OBJECTS) $(MODEL_BUILD)/rlb_model_dpi.o
 $(MODEL_SO) $(MODEL_BUILD)/librlb_model.so: $(MODEL_OBJECTS)
 	$(MODEL_CC) -shared -o $@ $^
 
-# Build and run the self-test inside the check so that a build error fails it
+# Build and run the self-test inside the check so that a build error fails it. It links
+# the library's own objects, so the model is compiled once.
 model-test:
 	@mkdir -p $(MODEL_BUILD)
-	@$(CHECK) model-test sh -c '$(MODEL_CC) -O2 -std=gnu11 -Wall -Wextra -Werror \
+	@$(CHECK) model-test sh -c '$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(MODEL_OBJECTS) && $(MODEL_CC) -O2 -std=gnu11 -Wall -Wextra -Werror \
 	  -I$(MODEL_DIR) -o $(MODEL_BUILD)/test_model $(MODEL_DIR)/test_model.c \
-	  $(MODEL_SOURCES) && $(MODEL_BUILD)/test_model'
+	  $(MODEL_OBJECTS) && $(MODEL_BUILD)/test_model'
 	@tail -n 1 build/logs/model-test.log
 
 # Encoding rate of random cubes at 90% care bits, both builds, W from the rule
 encode-rate: $(MODEL_BUILD)/encode_rate
 	$(MODEL_BUILD)/encode_rate
 
-$(MODEL_BUILD)/encode_rate: $(MODEL_DIR)/encode_rate.c $(MODEL_SOURCES) $(MODEL_HEADERS)
+$(MODEL_BUILD)/encode_rate: $(MODEL_DIR)/encode_rate.c $(MODEL_OBJECTS) $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) -O2 -std=gnu11 -Wall -Wextra -Werror -I$(MODEL_DIR) -o $@ \
-	  $(MODEL_DIR)/encode_rate.c $(MODEL_SOURCES)
+	  $(MODEL_DIR)/encode_rate.c $(MODEL_OBJECTS)

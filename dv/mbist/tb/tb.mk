@@ -5,6 +5,7 @@ MBIST_TB_LIST := dv/tests/cases/mbist_tests.list
 MBIST_TB_BUILD ?= build/mbist_tb
 MBIST_TB_BUILDS := small soc multi3 multi2
 MBIST_TB_JOBS ?= $(shell nproc)
+MBIST_TB_BUILD_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MBIST_TB_TIMEOUT ?= 600
 
 # Start every flop of the design from a random value drawn from the test's seed
@@ -43,21 +44,27 @@ MBIST_TB_PARAMS_multi2 := -f rtl/mbist/rlb_mbist_files.f -GNUM_MEMS=2 \
 MBIST_TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_mbist_top --build-jobs 2 \
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(MBIST_TB_DIR)
 
-# Extra Verilator flags for another use of the same builds, such as coverage
-MBIST_TB_EXTRA_VFLAGS ?=
-
-.PHONY: mbist-top-test mbist-top-build
+.PHONY: mbist-top-test mbist-top-build mbist-tb-force
+.PRECIOUS: $(MBIST_TB_BUILD)/%/coverage.txt
 
 mbist-top-build: $(addprefix $(MBIST_TB_BUILD)/,$(addsuffix /Vtb_mbist_top,$(MBIST_TB_BUILDS)))
 
-$(MBIST_TB_BUILD)/%/Vtb_mbist_top: $(MBIST_TB_DEPS)
+# Record the coverage setting, so that a build made under the other one is rebuilt
+$(MBIST_TB_BUILD)/%/coverage.txt: mbist-tb-force
+	@mkdir -p $(@D)
+	@echo "COVERAGE=$(COVERAGE)" | cmp -s - $@ || echo "COVERAGE=$(COVERAGE)" >$@
+
+# Build with coverage unless COVERAGE=0, so that every test run leaves its data. Verilator
+# leaves the binary untouched when its inputs have not changed, so it is marked current.
+$(MBIST_TB_BUILD)/%/Vtb_mbist_top: $(MBIST_TB_DEPS) $(MBIST_TB_BUILD)/%/coverage.txt
 	@mkdir -p $(MBIST_TB_BUILD)/$*
-	timeout 900 $(VERILATOR) $(MBIST_TB_VFLAGS) $(MBIST_TB_EXTRA_VFLAGS) $(MBIST_TB_PARAMS_$*) \
+	timeout 900 $(VERILATOR) $(MBIST_TB_VFLAGS) $(COVERAGE_VFLAGS) $(MBIST_TB_PARAMS_$*) \
 	  $(MBIST_TB_CHECKERS) \
 	  $(MBIST_TB_SOURCES) $(MBIST_MODEL_LIB) --Mdir $(MBIST_TB_BUILD)/$* \
 	  -o Vtb_mbist_top >$(MBIST_TB_BUILD)/$*/build.log 2>&1 || \
 	  (tail -n 30 $(MBIST_TB_BUILD)/$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: $(MBIST_TB_DIR)/' $(MBIST_TB_BUILD)/$*/build.log
+	@touch $@
 
 # Run list rows from standard input (build, test, seed and an optional "known"
 # marker), each as the check $(1)-build-test-seed with the testbenches under $(2),
@@ -68,11 +75,14 @@ mbist_tb_run = xargs -P $(3) -L 1 sh -c \
   $(2)/$$0/Vtb_mbist_top +test=$$1 +seed=$$2 +build=$$0 $(MBIST_TB_RANDOM_INIT) $(4)); \
   echo "$$out"; grep -h "^PASS_CYCLES" build/logs/$(1)-$$0-$$1-$$2.log || true'
 
-# Build the model first, then each build in turn (each compiles on two jobs), then
-# run every line of the list: build, test, seed and an optional "known" marker
+# Build the model first, then the builds side by side (each compiles on two jobs), then
+# run every line of the list: build, test, seed and an optional "known" marker. Each
+# run leaves its coverage data under the name of its check.
 mbist-top-test:
 	@$(MAKE) --no-print-directory $(MBIST_MODEL_LIB)
-	@echo $(MBIST_TB_BUILDS) | tr ' ' '\n' | xargs -P 1 -I{} sh -c \
+	@echo $(MBIST_TB_BUILDS) | tr ' ' '\n' | xargs -P $(MBIST_TB_BUILD_JOBS) -I{} sh -c \
 	  'out=$$($(CHECK) mbist-build-{} $(MAKE) --no-print-directory \
 	  $(MBIST_TB_BUILD)/{}/Vtb_mbist_top); echo "$$out"'
-	@grep -v '^\s*\(#\|$$\)' $(MBIST_TB_LIST) | $(call mbist_tb_run,mbist,$(MBIST_TB_BUILD),$(MBIST_TB_JOBS))
+	@mkdir -p $(MBIST_COVERAGE_DATA) && rm -f $(MBIST_COVERAGE_DATA)/*.dat
+	@grep -v '^\s*\(#\|$$\)' $(MBIST_TB_LIST) | $(call mbist_tb_run,mbist,$(MBIST_TB_BUILD),$(MBIST_TB_JOBS),\
+	  $(call coverage_file,mbist-$$0-$$1-$$2,$(MBIST_COVERAGE_DATA)))
