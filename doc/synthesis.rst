@@ -675,59 +675,120 @@ stage behind 6,872 hold buffers.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make gate-test`` runs two checks on each of two netlists, the small build's
-from ``make synth-small`` and the large build's at 256 chains from ``make
-synth-large_256``, both under ``build/syn/results/asap7/``, with the platform's
-Verilog models of the RVT cells and, for the large build, the behavioural model
-of its mask-table macro. It is not part of ``make ci``, and it stops with a
-message when a netlist is missing or when the RTL or the flow configuration is
-newer than it. The
-netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` takes the name
-``rlb_top`` with the build's parameters, so the top-level testbench runs on the
-netlist as it is. The bound checkers are left out, because the units they bind
-to are flattened away, and every check of the test is made at the ports. The
-cell models have zero delay. The table gives the last run of
-``make gate-test``, on the netlists whose synthesis figures are given above.
-The other tests and the deliberate test bugs below ran on a small-build
-netlist of an earlier version of the RTL.
+``make gate-test`` runs two checks on each of four netlists: the small build's
+from ``make synth-small``, the large build's at 256 chains from ``make
+synth-large_256``, and the SRAM BIST small and SoC builds' from ``make
+synth-mbist_small`` and ``make synth-mbist_soc``. ``make gate-test-<build>``
+runs the two checks of one netlist. The netlists are read from
+``build/syn/results/asap7/`` with the platform's Verilog models of the RVT
+cells and, for the large build, the behavioural model of its mask-table macro.
+The target is not part of ``make ci``, and it stops with a message when a
+netlist is missing or when the RTL or the flow configuration is newer than it.
+The netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` or
+``dv/gate/rlb_mbist_top_gate.sv`` takes the RTL top's name with the build's
+parameters, so the block's own top-level testbench runs on the netlist as it
+is. The bound checkers are left out, because the units they bind to are
+flattened away, and every check of a test is made at the ports. The cell
+models have zero delay.
+
+Every flop of the four netlists is a ``DFFHQx4`` cell, which the platform
+models with a sequential UDP. Verilator 5.052 evaluates that UDP out of order,
+and in the small SRAM BIST netlist a three-flop pipeline lost a stage. Every
+Verilator run therefore replaces the platform's sequential cells with the flop
+model of ``dv/gate/rlb_gate_dff.sv``, which has the cell's ports and its
+function for 0 and 1, and a netlist that uses any other sequential cell fails
+to build. The runs from X in Icarus Verilog keep the platform's own model,
+because they check how X leaves the flops at reset. The plain model is also
+faster. ``lbist_random`` runs in 3 s on the small build's netlist, where an
+earlier run of ``make gate-test-small`` with the platform's model took 133 s.
+
+``make gate-flop-compare`` shows that the two flop models give the same run. It
+simulates the small SRAM BIST netlist in Icarus Verilog once with each model,
+under the stimulus of ``dv/gate/tb_mbist_gate_trace.sv``, writes every output
+in every cycle, X and Z included, and requires the two traces to be equal. The
+stimulus is a repair session on a memory model with one bit stuck at 1 and
+another stuck at 0 in a different row, a go/no-go session with the repair
+applied and started by ``sm_start``, an abort and a reset in mid-session, and
+register reads after each.
+
+The table gives the last run of each target on the netlists whose synthesis
+figures are given above. The times are wall-clock times on a machine shared
+with a layout run and other builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 40 20
+   :widths: 32 12 38 18
 
    * - Check
+     - Flop model
      - Result
-     - Time
+     - Make target, time
    * - Top-level test ``lbist_random``, seed 1, in Verilator, every flop
        starting from a random value (``+verilator+rand+reset+2``): seven
        sessions, the last with the model's signature as the golden value
-     - passes on both netlists. ``scan_en``, ``cut_clk_en``, ``bist_active``,
-       ``chan_out``, the result ports and ``irq`` equal the model's in every
-       cycle, ``chain_si`` at every shift pulse, and every register read its
-       expected value. The last session of the small build passes with
-       signature ``0x205e95ab``.
-     - small: 467 s to build, 133 s to run; large at 256 chains: 440 s and
-       26 s, on a machine shared with a layout run
-   * - Reset from X in Icarus Verilog, with the platform's own flop tables:
-       ``rst_n`` low for one cycle, ``psel`` and ``penable`` low, the other
-       APB inputs, ``chan_in`` and ``chain_so`` left at X
+     - plain
+     - passes on both netlists. ``scan_en``, ``cut_clk_en``,
+       ``bist_active``, ``chan_out``, the result ports and ``irq`` equal the
+       model's in every cycle, ``chain_si`` at every shift pulse, and every
+       register read its expected value. The last session passes with
+       signature ``0x205e95ab`` on the small build and ``0x30d85a582f60dcc2``
+       on the large build at 256 chains.
+     - ``make gate-test-small``, 888 s to build and 3 s to run; ``make
+       gate-test-large_256``, 320 s and 1 s
+   * - Reset from X in Icarus Verilog: ``rst_n`` low for one cycle, ``psel``
+       and ``penable`` low, the other APB inputs, ``chan_in`` and ``chain_so``
+       left at X
+     - platform UDP
      - ``scan_en``, ``cut_clk_en``, ``bist_active``, ``done``, ``pass``,
        ``fail``, ``irq``, ``pready``, ``pslverr`` and ``chan_out`` are 0 or 1
        in each of the 64 cycles after reset. All 27 bits are X before the
        first clock edge. Reads of ``ID`` and ``STATUS`` that follow return
        their reset values. The same holds for the large build at 256 chains,
-       with its 16 ``chan_out`` bits.
-     - 21 s and 20 s
+       with its 16 ``chan_out`` bits (39 bits X before the first edge).
+     - ``make gate-test-small``, 25 s; ``make gate-test-large_256``, 20 s
+   * - SRAM BIST top-level tests ``repair_parallel``, ``gonogo_faults`` and
+       ``reset_mid`` (``GATE_MBIST_TESTS``), seed 1, in Verilator, every flop
+       starting from a random value, pins and results against the reference
+       model in every cycle
+     - plain
+     - all three pass on both netlists. They run 3, 2 and 2 sessions, of
+       25,981, 36,601 and 19,223 cycles on the small netlist and of 226,324,
+       472,595 and 148,091 cycles on the SoC netlist.
+     - ``make gate-test-mbist_small``, 308 s to build and 1 s per test;
+       ``make gate-test-mbist_soc``, 655 s to build and 60 s, 116 s and 44 s
+       to run
+   * - SRAM BIST reset from X in Icarus Verilog: ``rst_n`` and
+       ``repair_rst_n`` low for four cycles, idle APB fields and
+       ``mem_rdata`` at X
+     - platform UDP
+     - every control output is 0 or 1 and at its reset value from the first
+       cycle after the reset takes effect, every repair output from the
+       second, and both through the 64 idle cycles after reset. The status,
+       memory and repair registers and the head of the empty fail log read
+       their reset values, before and after a pop. Before the first edge, 23
+       control and repair output bits of the small netlist and 111 of the SoC
+       netlist are X.
+     - ``make gate-test-mbist_small``, 11 s; ``make gate-test-mbist_soc``, 56 s
+   * - Trace of every output in every cycle under the platform's model and
+       under the plain model, small SRAM BIST netlist, Icarus Verilog
+     - both
+     - the two traces are equal in all 11,304 cycles, X included. The repair
+       session ends ``REPAIRED`` with spare row 0 on row 9 and spare IO 0 on
+       bit 17, and the go/no-go session that follows passes.
+     - ``make gate-flop-compare``, 67 s (platform) and 42 s (plain)
 
-The tests ``golden`` (seed 1) and ``lbist_random`` (seed 2) also pass on the
-netlist, run with ``make gate-sim GATE_TEST=golden GATE_SEED=1`` and
-``make gate-sim GATE_SEED=2``. With the APB idle after reset, ``prdata`` is
-zero. ``chain_si`` stays X, because its flops have no reset and load only in a
-shift pulse. The interface specification defines ``chain_si`` only in
-shift-pulse cycles. Verilator reads the cell models' flop tables but not their
-timing checks. Icarus Verilog warns that it does not support ``ifnone`` with an
-edge-sensitive path, three times in the model of ``DFFASRHQNx1``, which the
-netlist does not use. Every flop of the netlist is ``DFFHQx4``.
+The tests ``golden`` (seed 1) and ``lbist_random`` (seed 2) also passed on a
+small-build netlist of an earlier version of the RTL, run with
+``make gate-sim-small GATE_TEST=golden GATE_SEED=1`` and
+``make gate-sim-small GATE_SEED=2`` while Verilator still used the platform's
+flop model. With the APB idle after reset, ``prdata`` is zero. ``chain_si``
+stays X, because its flops have no reset and load only in a shift pulse. The
+interface specification defines ``chain_si`` only in shift-pulse cycles. The
+SRAM BIST log entries have no reset either and stay X in the reset check while
+the head of the empty log reads zero. Neither simulator checks the cell
+models' timing. Icarus Verilog warns that it does not support ``ifnone`` with
+an edge-sensitive path, three times in the model of ``DFFASRHQNx1``, which the
+netlists do not use.
 
 To show that the checks can fail, two deliberate test bugs were applied by hand
 to copies of the netlist under ``build/`` and run with the same testbenches.

@@ -3,13 +3,21 @@
 GATE_DIR := dv/gate
 GATE_BUILD := build/gate
 GATE_LBIST_BUILDS := small large_256
-GATE_MBIST_BUILDS := mbist_small
+GATE_MBIST_BUILDS := mbist_small mbist_soc
 GATE_BUILDS := $(GATE_LBIST_BUILDS) $(GATE_MBIST_BUILDS)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_TEST ?= lbist_random
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 3600
+
+# Cell models under Verilator: the platform's combinational cells and the plain flop
+# model of rlb_gate_dff.sv in place of its sequential cells. Verilator 5.052 evaluates
+# the platform's sequential UDP out of order, so every Verilator run takes the plain
+# model, and a flop cell that the model lacks stops the build. Icarus keeps the
+# platform's own models.
+GATE_VERILATOR_CELLS := $(foreach cell,$(GATE_CELLS),$(if $(findstring _SEQ_,$(cell)),,$(cell))) \
+  $(GATE_DIR)/rlb_gate_dff.sv
 
 # Netlist, top module, RTL, testbench parameters and wrapper define of each build
 gate_netlist = $(SYN_DIR)/results/asap7/rlb_$(1)/$(SYN_VARIANT)/1_2_yosys.v
@@ -55,13 +63,14 @@ $(addprefix gate-netlist-,$(GATE_BUILDS)): gate-netlist-%:
 	  mv $(GATE_BUILD)/$*/rlb_gate_netlist.v.new $(GATE_BUILD)/$*/rlb_gate_netlist.v
 	@rm -f $(GATE_BUILD)/$*/rlb_gate_netlist.v.new
 
-$(GATE_BUILD)/%/tb_top/Vtb_top: $(GATE_BUILD)/%/rlb_gate_netlist.v $(GATE_DIR)/rlb_top_gate.sv $(TB_DEPS)
+$(GATE_BUILD)/%/tb_top/Vtb_top: $(GATE_BUILD)/%/rlb_gate_netlist.v $(GATE_DIR)/rlb_top_gate.sv \
+  $(GATE_DIR)/rlb_gate_dff.sv $(TB_DEPS)
 	@mkdir -p $(@D)
 	@echo "[gate] building the $* testbench on the netlist, log in $(@D)/build.log"
 	@start=$$(date +%s); \
 	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_VFLAGS) $(GATE_PARAMS_$*) $(GATE_DEFINES_$*) \
 	  $(MODEL_PKG) $(GATE_TB_SOURCES) $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_MODELS_$*) \
-	  $(GATE_CELLS) $(MODEL_LIB) $(HEADER_LIB) --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || \
+	  $(GATE_VERILATOR_CELLS) $(MODEL_LIB) $(HEADER_LIB) --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || \
 	  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the $* testbench"; exit 1; }; \
 	echo "[gate] $* testbench built in $$(($$(date +%s) - start)) s"
 
@@ -98,16 +107,15 @@ $(addprefix gate-reset-x-,$(GATE_LBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
 	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
 	fi
 
-# SRAM BIST netlist under the top-level testbench
-# The bound checkers name units that a flat netlist no longer has, so this build
-# leaves them out. The testbench's own checks and the reference model still
-# decide every run. The platform's sequential cells are replaced by the flop
-# model in rlb_gate_dff.sv, because Verilator mis-orders their UDP, and a flop
-# cell that the model lacks stops the build.
+# SRAM BIST netlists under the top-level testbench
+# The bound checkers name units that a flat netlist no longer has, so these builds
+# leave them out. The testbench's own checks and the reference model still
+# decide every run. RLB_GATE_MBIST_SOC selects the SoC build in the wrapper and
+# the reset testbench, and the small build is the default.
 GATE_MBIST_TESTS ?= repair_parallel gonogo_faults reset_mid
-GATE_MBIST_PARAMS := $(filter -G%,$(file < rtl/mbist/rlb_mbist_small.f))
-GATE_MBIST_CELLS := $(foreach cell,$(GATE_CELLS),$(if $(findstring _SEQ_,$(cell)),,$(cell))) \
-  $(GATE_DIR)/rlb_gate_dff.sv
+GATE_PARAMS_mbist_small := $(filter -G%,$(file < rtl/mbist/rlb_mbist_small.f))
+GATE_PARAMS_mbist_soc := $(filter -G%,$(file < rtl/mbist/rlb_mbist_soc.f))
+GATE_DEFINES_mbist_soc := -DRLB_GATE_MBIST_SOC
 GATE_MBIST_VFLAGS := --binary --timing --assert --top-module tb_mbist_top --build-jobs 2 -Wno-fatal \
   -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique \
   +incdir+$(MBIST_TB_DIR)
@@ -117,9 +125,10 @@ $(GATE_BUILD)/mbist_%/tb/Vtb_mbist_top: $(GATE_BUILD)/mbist_%/rlb_gate_netlist.v
 	@mkdir -p $(@D)
 	@echo "[gate] building the mbist_$* testbench on the netlist, log in $(@D)/build.log"
 	@start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_MBIST_VFLAGS) $(GATE_MBIST_PARAMS) \
-	  rtl/mbist/rlb_mbist_pkg.sv $(MBIST_TB_SOURCES) $(GATE_DIR)/rlb_mbist_top_gate.sv \
-	  $(GATE_BUILD)/mbist_$*/rlb_gate_netlist.v $(GATE_MBIST_CELLS) $(MBIST_MODEL_LIB) \
+	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_MBIST_VFLAGS) $(GATE_PARAMS_mbist_$*) \
+	  $(GATE_DEFINES_mbist_$*) rtl/mbist/rlb_mbist_pkg.sv $(MBIST_TB_SOURCES) \
+	  $(GATE_DIR)/rlb_mbist_top_gate.sv $(GATE_BUILD)/mbist_$*/rlb_gate_netlist.v \
+	  $(GATE_VERILATOR_CELLS) $(MBIST_MODEL_LIB) \
 	  --Mdir $(@D) -o Vtb_mbist_top >$(@D)/build.log 2>&1 || \
 	  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the mbist_$* testbench"; exit 1; }; \
 	echo "[gate] mbist_$* testbench built in $$(($$(date +%s) - start)) s"
@@ -148,7 +157,7 @@ $(addprefix gate-sim-,$(GATE_MBIST_BUILDS)): gate-sim-%: gate-netlist-%
 $(addprefix gate-reset-x-,$(GATE_MBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
 	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
 	@start=$$(date +%s); \
-	$(IVERILOG) -g2012 -o $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
+	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
 	  $(GATE_DIR)/tb_mbist_gate_reset.sv $(GATE_DIR)/rlb_mbist_top_gate.sv \
 	  $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
 	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
@@ -159,4 +168,40 @@ $(addprefix gate-reset-x-,$(GATE_MBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
 	  echo "[gate] PASS $* reset from X in $$seconds s"; \
 	else \
 	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
+	fi
+
+# Compare the plain flop model with the platform's own in Icarus
+# One netlist runs the same stimulus under each model and writes every output in
+# every cycle, X included. The two traces must be equal line by line.
+GATE_FLOP_BUILD := mbist_small
+GATE_FLOP_MODELS := platform plain
+GATE_FLOP_CELLS_platform := $(GATE_CELLS)
+GATE_FLOP_CELLS_plain := $(GATE_VERILATOR_CELLS)
+
+.PHONY: gate-flop-compare
+
+gate-flop-compare: gate-netlist-$(GATE_FLOP_BUILD)
+	@failed=0; \
+	for model in $(GATE_FLOP_MODELS); do \
+	  log=$(GATE_BUILD)/$(GATE_FLOP_BUILD)/trace_$$model.log; \
+	  echo "[gate] $(GATE_FLOP_BUILD) trace with the $$model flop model in Icarus, log in $$log"; \
+	  start=$$(date +%s); \
+	  cells="$(GATE_FLOP_CELLS_platform)"; [ $$model = plain ] && cells="$(GATE_FLOP_CELLS_plain)"; \
+	  $(IVERILOG) -g2012 $(GATE_DEFINES_$(GATE_FLOP_BUILD)) \
+	    -o $(GATE_BUILD)/$(GATE_FLOP_BUILD)/tb_trace_$$model.vvp $(GATE_DIR)/tb_mbist_gate_trace.sv \
+	    $(GATE_DIR)/rlb_mbist_top_gate.sv $(GATE_BUILD)/$(GATE_FLOP_BUILD)/rlb_gate_netlist.v \
+	    $$cells >$$log 2>&1 && \
+	  timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$(GATE_FLOP_BUILD)/tb_trace_$$model.vvp \
+	    +trace=$(GATE_BUILD)/$(GATE_FLOP_BUILD)/trace_$$model.txt >>$$log 2>&1; \
+	  grep -q "^TRACE DONE" $$log || { tail -n 15 $$log; failed=1; }; \
+	  echo "[gate] $$model run ended in $$(($$(date +%s) - start)) s"; \
+	done; \
+	[ $$failed -eq 0 ] || { echo "[gate] FAIL a trace run did not finish"; exit 1; }; \
+	grep -h "session\|STATUS\|FAILS\|REPAIR" $(GATE_BUILD)/$(GATE_FLOP_BUILD)/trace_platform.log; \
+	if cmp $(GATE_BUILD)/$(GATE_FLOP_BUILD)/trace_platform.txt \
+	    $(GATE_BUILD)/$(GATE_FLOP_BUILD)/trace_plain.txt; then \
+	  echo "[gate] PASS $(GATE_FLOP_BUILD) traces equal in all" \
+	    "$$(wc -l <$(GATE_BUILD)/$(GATE_FLOP_BUILD)/trace_plain.txt) cycles"; \
+	else \
+	  echo "[gate] FAIL $(GATE_FLOP_BUILD) traces differ"; exit 1; \
 	fi

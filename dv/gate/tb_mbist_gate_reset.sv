@@ -25,51 +25,69 @@ module tb_mbist_gate_reset;
   localparam logic [15:0] REPAIR_ROW01 = 16'h204;
   localparam logic [15:0] REPAIR_IO0 = 16'h208;
 
-  // Fixed values of the small build
+  // Fixed values and port widths of the synthesized build
   localparam logic [31:0] ID_VALUE = 32'h524C_4D42;
+`ifdef RLB_GATE_MBIST_SOC
+  localparam logic [31:0] BUILD_VALUE = 32'h1010_6204;
+  localparam int NUM_MEMS = 4;
+  localparam int ROW_WIDTH = 8;
+  localparam int ADDR_WIDTH = 11;
+  localparam int DATA_WIDTH = 64;
+  localparam int IO_WIDTH = 6;
+`else
   localparam logic [31:0] BUILD_VALUE = 32'h1010_5101;
+  localparam int NUM_MEMS = 1;
+  localparam int ROW_WIDTH = 6;
+  localparam int ADDR_WIDTH = 8;
+  localparam int DATA_WIDTH = 32;
+  localparam int IO_WIDTH = 5;
+`endif
+  localparam int REPAIR_WIDTH = NUM_MEMS * 2 * (ROW_WIDTH + IO_WIDTH + 2);
 
-  reg            clk;
-  reg            rst_n;
-  reg            repair_rst_n;
-  reg     [15:0] paddr;
-  reg            psel;
-  reg            penable;
-  reg            pwrite;
-  reg     [31:0] pwdata;
-  reg     [ 3:0] pstrb;
-  reg     [ 2:0] pprot;
-  wire    [31:0] prdata;
-  wire           pready;
-  wire           pslverr;
-  reg            sm_start;
-  reg            sm_abort;
-  wire    [ 0:0] mem_test_en;
-  wire    [ 0:0] mem_ce;
-  wire    [ 0:0] mem_we;
-  wire    [ 7:0] mem_addr;
-  wire    [31:0] mem_wdata;
-  reg     [31:0] mem_rdata;
-  wire    [ 1:0] repair_row_en;
-  wire    [11:0] repair_row_addr;
-  wire    [ 1:0] repair_io_en;
-  wire    [ 9:0] repair_io_index;
-  wire           bist_active;
-  wire           done;
-  wire           pass;
-  wire           fail;
-  wire           irq;
+  reg clk;
+  reg rst_n;
+  reg repair_rst_n;
+  reg [15:0] paddr;
+  reg psel;
+  reg penable;
+  reg pwrite;
+  reg [31:0] pwdata;
+  reg [3:0] pstrb;
+  reg [2:0] pprot;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  reg sm_start;
+  reg sm_abort;
+  wire [NUM_MEMS-1:0] mem_test_en;
+  wire [NUM_MEMS-1:0] mem_ce;
+  wire [NUM_MEMS-1:0] mem_we;
+  wire [NUM_MEMS*ADDR_WIDTH-1:0] mem_addr;
+  wire [NUM_MEMS*DATA_WIDTH-1:0] mem_wdata;
+  reg [NUM_MEMS*DATA_WIDTH-1:0] mem_rdata;
+  wire [NUM_MEMS*2-1:0] repair_row_en;
+  wire [NUM_MEMS*2*ROW_WIDTH-1:0] repair_row_addr;
+  wire [NUM_MEMS*2-1:0] repair_io_en;
+  wire [NUM_MEMS*2*IO_WIDTH-1:0] repair_io_index;
+  wire bist_active;
+  wire done;
+  wire pass;
+  wire fail;
+  wire irq;
 
-  wire    [25:0] repair_outputs = {repair_row_en, repair_row_addr, repair_io_en, repair_io_index};
+  wire [REPAIR_WIDTH-1:0] repair_outputs = {
+    repair_row_en, repair_row_addr, repair_io_en, repair_io_index
+  };
 
-  integer        errors;
-  integer        cycle;
-  integer        unknown_bits;
+  integer errors;
+  integer cycle;
+  integer unknown_bits;
+  integer memory;
 
   rlb_mbist_top u_dut (.*);
 
   // Report an output whose bits are not all 0 or 1
-  task check_known(input [8*16-1:0] name, input [63:0] value, input integer width);
+  task check_known(input [8*16-1:0] name, input [255:0] value, input integer width);
     integer bit_index;
     begin
       for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
@@ -85,7 +103,7 @@ module tb_mbist_gate_reset;
   endtask
 
   // Report an output that differs from the value that the block must show
-  task check_value(input [8*16-1:0] name, input [63:0] value, input [63:0] expected);
+  task check_value(input [8*16-1:0] name, input [255:0] value, input [255:0] expected);
     begin
       if (value !== expected) begin
         if (errors < 20) begin
@@ -98,25 +116,25 @@ module tb_mbist_gate_reset;
 
   task check_controls;
     begin
-      check_known("done", {63'd0, done}, 1);
-      check_known("pass", {63'd0, pass}, 1);
-      check_known("fail", {63'd0, fail}, 1);
-      check_known("irq", {63'd0, irq}, 1);
-      check_known("bist_active", {63'd0, bist_active}, 1);
-      check_known("pready", {63'd0, pready}, 1);
-      check_known("pslverr", {63'd0, pslverr}, 1);
-      check_known("mem_test_en", {63'd0, mem_test_en}, 1);
-      check_known("mem_ce", {63'd0, mem_ce}, 1);
-      check_known("mem_we", {63'd0, mem_we}, 1);
+      check_known("done", {255'd0, done}, 1);
+      check_known("pass", {255'd0, pass}, 1);
+      check_known("fail", {255'd0, fail}, 1);
+      check_known("irq", {255'd0, irq}, 1);
+      check_known("bist_active", {255'd0, bist_active}, 1);
+      check_known("pready", {255'd0, pready}, 1);
+      check_known("pslverr", {255'd0, pslverr}, 1);
+      check_known("mem_test_en", 256'(mem_test_en), NUM_MEMS);
+      check_known("mem_ce", 256'(mem_ce), NUM_MEMS);
+      check_known("mem_we", 256'(mem_we), NUM_MEMS);
     end
   endtask
 
   task check_repair_outputs;
     begin
-      check_known("repair_row_en", {62'd0, repair_row_en}, 2);
-      check_known("repair_row_addr", {52'd0, repair_row_addr}, 12);
-      check_known("repair_io_en", {62'd0, repair_io_en}, 2);
-      check_known("repair_io_index", {54'd0, repair_io_index}, 10);
+      check_known("repair_row_en", 256'(repair_row_en), NUM_MEMS * 2);
+      check_known("repair_row_addr", 256'(repair_row_addr), NUM_MEMS * 2 * ROW_WIDTH);
+      check_known("repair_io_en", 256'(repair_io_en), NUM_MEMS * 2);
+      check_known("repair_io_index", 256'(repair_io_index), NUM_MEMS * 2 * IO_WIDTH);
     end
   endtask
 
@@ -145,12 +163,12 @@ module tb_mbist_gate_reset;
   task count_data_unknowns;
     integer bit_index;
     begin
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < NUM_MEMS * ADDR_WIDTH; bit_index = bit_index + 1) begin
         if (mem_addr[bit_index] !== 1'b0 && mem_addr[bit_index] !== 1'b1) begin
           unknown_bits = unknown_bits + 1;
         end
       end
-      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < NUM_MEMS * DATA_WIDTH; bit_index = bit_index + 1) begin
         if (mem_wdata[bit_index] !== 1'b0 && mem_wdata[bit_index] !== 1'b1) begin
           unknown_bits = unknown_bits + 1;
         end
@@ -198,7 +216,7 @@ module tb_mbist_gate_reset;
       next_cycle;
       #4;
       check_idle(1'b0);
-      check_known("prdata", {32'd0, prdata}, 32);
+      check_known("prdata", 256'(prdata), 32);
       if (pready !== 1'b1 || pslverr !== 1'b0 || (!write && prdata !== expected)) begin
         $display("[%0d] ERROR %0s 0x%03h: pready %b pslverr %b prdata %h, expected 1 0 %h", cycle,
                  write ? "write" : "read", address, pready, pslverr, prdata, expected);
@@ -291,11 +309,13 @@ module tb_mbist_gate_reset;
     apb_access(1'b0, LOG_MASK_HI, 0, 0);
     apb_access(1'b0, LOG_COUNT, 0, 0);
     apb_access(1'b0, LOG_DROPPED, 0, 0);
-    apb_access(1'b0, MEM_STATUS0, 0, 0);
-    apb_access(1'b0, MEM_FAILS0, 0, 0);
-    apb_access(1'b0, REPAIR_ROW00, 0, 0);
-    apb_access(1'b0, REPAIR_ROW01, 0, 0);
-    apb_access(1'b0, REPAIR_IO0, 0, 0);
+    for (memory = 0; memory < NUM_MEMS; memory = memory + 1) begin
+      apb_access(1'b0, MEM_STATUS0 + 16'(16 * memory), 0, 0);
+      apb_access(1'b0, MEM_FAILS0 + 16'(16 * memory), 0, 0);
+      apb_access(1'b0, REPAIR_ROW00 + 16'(16 * memory), 0, 0);
+      apb_access(1'b0, REPAIR_ROW01 + 16'(16 * memory), 0, 0);
+      apb_access(1'b0, REPAIR_IO0 + 16'(16 * memory), 0, 0);
+    end
 
     // Pop the empty log, which must leave it empty
     $display("[%0d] popping the empty log", cycle);
