@@ -92,9 +92,10 @@ Weaknesses
      - A limit of the proofs.
 
    * - Gate-level checks
-     - ``make gate-test`` runs on the small build only, for one test and one
-       seed, with zero-delay cell models. The large build's netlist has not
-       been simulated.
+     - ``make gate-test`` runs one test and one seed on the small build and on
+       the large build at 256 chains, with zero-delay cell models and, in
+       Verilator, a plain flop model in place of the platform's. The large
+       build at full size has not been simulated at gate level.
      - A limit of the check.
 
    * - Mutants m05 and m06
@@ -198,20 +199,16 @@ are its open targets and weaknesses.
        paths through the APB refusal (design review, PT7) and its hold at the ports are not
        measured after routing. The 60 ps skew allowance of the port
        constraints is the LBIST block's figure, and the small build's own tree
-       measured 21.3 ps. Some properties of the block's proofs have no
-       concurrent assertion in simulation: the two-cycle lead before a
-       memory's first access, test mode held until the last read word, an
-       unselected memory kept out of test mode, the ``ID`` read, and a
-       refused write leaving staging, ``IRQ_ENABLE`` and ``LOCK`` alone.
+       measured 21.3 ps.
      - Not yet measured for the SoC build.
    * - Gate-level checks
-     - ``make gate-test-mbist_small`` runs the small build's netlist only, for
-       three tests and one seed, with zero-delay cell models and without the
-       bound checkers. Verilator evaluates the platform's UDP flop model out of
-       order in this netlist, so its runs take a plain flop model, and only the
-       Icarus run from X uses the platform's own. The LBIST netlists still run
-       under Verilator with the UDP model and pass, but they may share the
-       fault. The SoC netlist has not been simulated.
+     - ``make gate-test-mbist_small`` and ``make gate-test-mbist_soc`` run
+       three tests and one seed on each netlist, with zero-delay cell models
+       and without the bound checkers. Verilator evaluates the platform's UDP
+       flop model out of order, so every Verilator gate-level run takes a
+       plain flop model, and only the Icarus runs from X use the platform's
+       own. ``make gate-flop-compare`` shows the two models equal on one
+       stimulus of the small netlist only.
      - A limit of the check.
    * - Size of the SoC build
      - ``make synth-mbist_soc`` maps the SoC build to 31,730 cells and 4,572
@@ -274,7 +271,16 @@ are its open targets and weaknesses.
        it read the controller's own load flop, which stays high when an abort
        wins in E - 1, and it now reads the load that the ports see.
        ``a_aborted_start_silent`` now covers the whole drain. A property
-       inside a generate loop was shown to fire for one instance only.
+       inside a generate loop was shown to fire for one instance only. Every
+       assertion of the three proof harnesses now has a concurrent twin in
+       the checkers, and each of the 13 twins added for that fired on its own
+       deliberate fault in a copy of the RTL. ``a_read_in_test`` is reached
+       by soc abort_meet only, because the other abort tests never abort with
+       a read in flight. Three of those faults pass the tests with the
+       checkers off: a refused ``PAUSE_CYCLES`` write reaching staging
+       (busy_writes), the log's write pointer moving on a full log
+       (log_full), and a head written from the wrong entry, which the ports
+       cannot show.
      - A limit of the checkers.
    * - Fail-log entries without reset
      - The 16 log entries are data flops with no reset. ``make

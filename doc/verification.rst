@@ -780,10 +780,10 @@ its interface specification.
      - 30 deliberate one-line faults of the block's own draw
      - ``make mbist-mutants``
    * - Gate level
-     - the small build's netlist under the top-level testbench, and reset from
-       X in Icarus Verilog
-     - ``make gate-test-mbist_small`` (outside CI, after ``make
-       synth-mbist_small``)
+     - the small and SoC builds' netlists under the top-level testbench, and
+       reset from X in Icarus Verilog
+     - ``make gate-test-mbist_small`` and ``make gate-test-mbist_soc`` (outside
+       CI, after ``make synth-mbist_small`` and ``make synth-mbist_soc``)
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -813,22 +813,23 @@ budget. The design review table names the test of each review finding.
 Coverage
 ~~~~~~~~
 
-``make coverage`` measures the block after the LBIST units, in its
-``mbist-coverage`` part. The testbench of ``make test`` is built without
-coverage, so this part builds its own copies of the small, multi3 and multi2
-builds into ``build/coverage/mbist`` and runs every listed test of them, each
-into its own data file. A known run counts when it leaves data but is not
-required to. ``scripts/coverage_report.py`` reports the files of ``rtl/mbist``
-apart from the LBIST units (``--rtl rtl/mbist``), with the exclusions of
+Coverage is collected as for the LBIST block. The four top-level testbench
+builds of ``make test`` (small, SoC, multi3 and multi2) are built with coverage,
+and every listed test run writes its own data file to
+``build/coverage/mbist/data``, named after its check. ``make coverage`` then
+measures the block after the LBIST units, in its ``mbist-coverage`` part, and
+runs no test. It needs a data file for every listed run that is not marked
+``known``. A known run counts when it leaves data but is not required to.
+``scripts/coverage_report.py`` reports the files of ``rtl/mbist`` apart from the
+LBIST units (``--rtl rtl/mbist``), with the exclusions of
 ``dv/coverage/mbist_exclusions.tsv``, the same 90% limit for lines and branches,
-and the cover points of ``rtl/mbist/checkers``. The SoC build is left out to keep
-CI short, because in one run over every build it hit nothing that the other
-three missed. The exclusions are the controller's default state arm, the
-constant functions that only set parameters, and the port's background
-function, whose ``case`` arms end in ``return`` and which Verilator 5.052 never
-counts (``gonogo_clean`` runs every background against the model's write data).
-The last run of ``make mbist-coverage`` hit 1,012 of 1,012 lines, 785 of 785
-branch arms and 84 of 84 cover points, in about 3.5 minutes on two jobs.
+and the cover points of ``rtl/mbist/checkers``. The exclusions are the
+controller's default state arm, the constant functions that only set parameters,
+and the port's background function, whose ``case`` arms end in ``return`` and
+which Verilator 5.052 never counts (``gonogo_clean`` runs every background
+against the model's write data). The last run of ``make mbist-top-test``
+followed by ``make mbist-coverage`` hit 1,012 of 1,012 lines, 785 of 785 branch
+arms and 84 of 84 cover points from the 103 runs of all four builds.
 
 Test plan
 ~~~~~~~~~
@@ -917,8 +918,8 @@ Cover points
 
 The cover points of the SRAM BIST block are in
 ``rtl/mbist/checkers/rlb_mbist_*_cover.sv``, one file per unit, bound like the
-block's checkers. ``make coverage`` counts them in the small, multi3 and multi2
-builds.
+block's checkers. ``make coverage`` counts them in every build of the top-level
+tests.
 
 .. list-table::
    :header-rows: 1
@@ -1052,15 +1053,17 @@ trace, and a bounded run of the same harness gives one.
 Gate level
 ~~~~~~~~~~
 
-``make gate-test-mbist_small`` runs the small build's netlist from ``make
-synth-mbist_small`` under the top-level testbench in Verilator, with the tests
+``make gate-test-mbist_small`` and ``make gate-test-mbist_soc`` run the small
+and SoC builds' netlists from ``make synth-mbist_small`` and ``make
+synth-mbist_soc`` under the top-level testbench in Verilator, with the tests
 ``repair_parallel``, ``gonogo_faults`` and ``reset_mid`` (``GATE_MBIST_TESTS``)
 and without the bound checkers, whose units the flat netlist no longer has.
-Verilator 5.052 evaluates the platform's UDP flop model out of order in this
-netlist, where a three-flop pipeline lost a stage, so its build takes the flop
-model of ``dv/gate/rlb_gate_dff.sv`` instead. In Icarus Verilog, with the
-platform's own flop model, the netlist leaves reset from X with every control
-and repair output known and at its reset value, and the status registers and
-the head of the empty fail log read their specified values while the log
-entries, which have no reset, stay unknown.
+Like every Verilator gate-level run, they take the plain flop model of
+``dv/gate/rlb_gate_dff.sv`` in place of the platform's UDP model, which
+Verilator 5.052 evaluates out of order. In Icarus Verilog, with the platform's
+own flop model, each netlist leaves reset from X with every control and repair
+output known and at its reset value, and the status registers and the head of
+the empty fail log read their specified values while the log entries, which
+have no reset, stay unknown. The synthesis document (Gate-level checks) gives
+the results and the comparison of the two flop models.
 

@@ -98,13 +98,13 @@ elaboration, tests, coverage, proofs and mutants, which `make mbist-lint`,
 `make mbist-elab`, `make mbist-test`, `make mbist-coverage`, `make formal-mbist_*`
 and `make mbist-mutants` run alone. `make lint`, `make test`, `make elab`,
 `make coverage`, `make formal` and `make mutants` run one group. `make coverage`
-reads the LBIST data that the last `make test` left and builds and runs the SRAM
-BIST block's coverage runs itself. `.ci/run`
+runs no test. It reads the coverage data that the test runs of the last
+`make test` left for both blocks. `.ci/run`
 installs the Python packages into a virtual environment under `build/` and
 calls `make ci`. `make synth` and `make pnr` (outside CI) need the OpenROAD flow
 scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs Icarus Verilog
-and the netlists of `make synth-small`, `make synth-large_256` and
-`make synth-mbist_small`.
+and the netlists of `make synth-small`, `make synth-large_256`,
+`make synth-mbist_small` and `make synth-mbist_soc`.
 
 ## Measured results
 
@@ -126,7 +126,7 @@ All figures come from the make target named beside them, on the current tree.
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
 | Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +287.3 ps (slow corner), worst hold slack between flops and macros +33.1 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
 | Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +287.3 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
-| Small-build netlist and large-build netlist at 256 chains, with the ASAP7 cell models | `lbist_random` passes against the model's signature from random flop values on both; every control output known after reset from X on both | `make gate-test` (outside CI) |
+| Small-build netlist and large-build netlist at 256 chains, with the ASAP7 cell models (a plain flop model in Verilator) | `lbist_random` passes against the model's signature from random flop values on both; every control output known after reset from X on both | `make gate-test` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 987 of 988 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
@@ -222,14 +222,15 @@ block, and it uses none of the LBIST block's units.
 | Retention faults with a pause pair | detected | `make mbist-top-test` (`retention`) |
 | SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +529.5 ps (slow corner), +933.3 ps between flops; hold between flops +36.7 ps (fast corner); 31,730 cells, 4,572 flops | `make synth-mbist_soc` (outside CI) |
 | Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +575.8 ps (slow corner); hold between flops +36.7 ps; 13,081 cells, 2,199 flops | `make synth-mbist_small` (outside CI) |
-| Line and branch coverage of `rtl/mbist` from the small, multi3 and multi2 builds' tests, with the listed exclusions | 1,012 of 1,012 lines, 785 of 785 branch arms (target 90% each) | `make coverage` (`mbist-coverage`) |
-| Test-plan cover points | 84 of 84 hit | `make coverage` (`mbist-coverage`) |
+| Line and branch coverage of `rtl/mbist` from the top-level tests of all four builds, with the listed exclusions | 1,012 of 1,012 lines, 785 of 785 branch arms (target 90% each) | `make test`, then `make coverage` (`mbist-coverage`) |
+| Test-plan cover points | 84 of 84 hit | `make test`, then `make coverage` (`mbist-coverage`) |
 | Formal proofs at small sizes (fail log order and counts, APB refusal rules, memory pins and repair outputs) | 3 of 3 proved unbounded, each at two sizes | `make formal` (`mbist_*`) |
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons; one more row left the table because its mutant does not build | `make mbist-mutants` |
-| Small build's netlist: `repair_parallel`, `gonogo_faults` and `reset_mid` against the model from random flop values, and reset from X | all pass; every control and repair output known after reset from X | `make gate-test-mbist_small` (outside CI) |
+| Small and SoC builds' netlists: `repair_parallel`, `gonogo_faults` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control and repair output known after reset from X | `make gate-test-mbist_small`, `make gate-test-mbist_soc` (outside CI) |
+| Small build's netlist in Icarus under the platform's flop model and the plain model of the Verilator runs | every output equal in all 11,304 cycles | `make gate-flop-compare` (outside CI) |
 | Small build laid out at 533 MHz in ASAP7 | 13,413 cells, 3,817.8 um² die, 0 unrouted nets, 0 router DRC violations, 830 hold buffers; setup slack +256.1 ps (slow corner) and +546.0 ps (fast), hold slack +63.1 ps (slow) and +26.6 ps (fast) | `make pnr-mbist_small` (outside CI) |
 
-The SoC build has not been laid out or simulated at gate level, as
+The SoC build has not been laid out, as
 `doc/known_issues.rst` lists.
 
 ## Release 1.0
