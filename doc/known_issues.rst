@@ -288,3 +288,57 @@ are its open targets and weaknesses.
        the empty log's entries are still unknown. The formal proofs treat
        unknown values as free inputs, so they cannot show an X.
      - None.
+
+Streaming-scan network
+----------------------
+
+Every unit of the block is built and runs at the top level. The items below
+are its open targets and weaknesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Item
+     - Description
+     - Corruption or hang
+   * - Checks not yet run
+     - Line and branch coverage and cover points of ``rtl/ssn``, formal proofs
+       beyond the failing-compare count, layout and gate-level simulation have
+       not been run for this block. Both builds are synthesized and timed only
+       (``make synth-ssn_soc``, ``make synth-ssn_small``).
+     - Not yet measured.
+   * - Saturation of the failing-compare count
+     - No simulation reaches 2\ :sup:`32` failing compares, and Verilator
+       5.052 ignores ``force`` on the count's flops, so the saturation is shown
+       by ``make formal-ssn_count`` and stated by bound assertions that no run
+       exercises at the maximum.
+     - None. The proof covers every count value.
+   * - Shift inside a capture window
+     - The scan unit does not hold back a shift slice that arrives inside a
+       capture window, because the start check's inequality makes that
+       impossible. A configuration that bypassed the check would shift too
+       early, which the bound assertion ``a_shift_scan_en`` reports.
+     - None for a configuration that the check accepts.
+   * - ``done`` before the last out words
+     - ``done`` rises when every host has finished, which is before the last
+       words that the hosts changed have left the network, by up to
+       ``NETWORK_LATENCY`` − 6 cycles. The specification tells a receiver to
+       take the out stream by its word count.
+     - None at the block. A receiver that stops at ``done`` loses the last
+       words.
+   * - Reach of the tests
+     - Broadcast runs only where two hosts have the same lanes (the small
+       build, and hosts 0 and 1 of the SoC build). A separate abort can follow
+       a start no earlier than its cycle *R* + 3, because the start's own
+       access completes in *R* + 1. The node testbench sends no stray marker
+       while a host waits for its session's marker, and resets it only while a
+       stream runs. The model's self-test checks its random sessions against a
+       second derivation written from the same reading of the specification.
+     - A limit of the tests.
+   * - Size of the SoC build
+     - ``make synth-ssn_soc`` maps the SoC build to 32,632 cells and 4,961
+       flops. Each node keeps its word in three internal stages and a
+       registered set of position values for the next word, which the fixed
+       latency of 4 and the one-cycle funnel call for.
+     - None.

@@ -550,6 +550,55 @@ in the four analyzers, 225 in the sequencer and 166 in the controller.
 Synthesis took 165 s and timing 49 s for the SoC build, and 54 s and 16 s for
 the small build.
 
+Streaming-scan network
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-ssn_soc`` and ``make synth-ssn_small`` take the streaming-scan
+builds through the same flow configuration, with ``syn/ssn_constraint.sdc``.
+Its port model is that of the other blocks, with the controller's ``done`` flop
+as the reference pin: 40% of the cycle for the APB and reset ports and the
+result outputs, and 60% for the bus and the core-side ports. The block has no
+RAM. The figures come from runs with two cores on a machine shared with a
+layout run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - SoC build
+     - Small build
+   * - Standard cells
+     - 32,632
+     - 12,304
+   * - Flops
+     - 4,961
+     - 2,023
+   * - Worst setup slack, slow corner
+     - +546.8 ps
+     - +546.8 ps
+   * - Worst setup slack between flops, slow corner
+     - +736.6 ps
+     - +704.2 ps
+   * - Worst hold slack between flops, fast corner
+     - +36.7 ps
+     - +36.7 ps
+
+The worst paths of both builds run from a host's ``shift_en`` flop to its port.
+Between flops, the worst path of the SoC build runs from the controller's busy
+flag into the position registers of host 2's node, which preset position 0 when
+a session is armed (depth 25), and that of the small build is the start check's
+product of ``CAPTURE_PACKETS`` and ``PACKET_BITS`` (depth 24). The other
+paths among the ten worst of both builds start at the controller's start
+strobe or check step and end in the hosts' registers that a session start
+presets. None starts in a node's word or position registers, so the funnel, the
+out-bit insertion and the position wrap are not the limit. Per unit, the SoC
+build's flops are 876, 812, 692 and 630 in the four nodes, 316, 316, 255 and
+208 in the scan units, 446 in the register file, 308 in the controller and 34
+in the input stage and in each repeater stage. Synthesis took 300 s and timing
+47 s for the SoC build, and 152 s and 21 s for the small build. The block has
+not been laid out.
+
 Layout
 ~~~~~~
 

@@ -1067,3 +1067,143 @@ the empty fail log read their specified values while the log entries, which
 have no reset, stay unknown. The synthesis document (Gate-level checks) gives
 the results and the comparison of the two flop models.
 
+
+Streaming-scan network
+----------------------
+
+The streaming-scan network has its own reference model, testbenches, proof,
+mutant table and make targets, all run by ``make ci``. The model and the tests
+are written from its interface specification, and neither reads the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - What it checks
+     - Make target
+   * - Reference model self-test
+     - hand-worked sessions at ``BUS_WIDTH`` 8 with packets of 10, 9 and 8
+       bits, every start-check cause, the SN1 to SN5 cases, capture windows
+       at equality with drifting slices, aborts, resets and gaps, and 60
+       random sessions against a second derivation of the stream
+     - ``make ssn-model-test``
+   * - Node testbench
+     - ``rlb_ssn_node`` at bus widths 8, 13, 32 and 64 against a bit-serial
+       implementation of the stream, over 120,000 packets per bus width
+     - ``make ssn-unit-test``
+   * - Top-level tests
+     - every core-side pin, ``ssn_out`` and the result ports every cycle
+       against the model, and every register read back after each session, in
+       the small and SoC builds, a 13-bit bus with two repeater stages on
+       every hop (odd) and a 64-bit bus (wide)
+     - ``make ssn-top-test``
+   * - Bound checkers
+     - concurrent assertions of every unit (``rtl/ssn/checkers``), active in
+       every simulation
+     - (all simulations)
+   * - Lint and elaboration
+     - Verilator ``-Wall`` and slang on the SoC, small and three corner builds
+       (one host on an 8-bit bus, 16 hosts on a 64-bit bus with two repeater
+       stages on every hop and lanes of 1 and 32, a 13-bit bus), and Yosys
+       elaboration that keeps the hierarchy while reading
+     - ``make ssn-lint``, ``make ssn-elab``
+   * - Formal proof
+     - the failing-compare count never decreases, steps by at most one and
+       holds at its maximum
+     - ``make formal-ssn_count``
+   * - Mutants
+     - 30 deliberate one-line faults of the block's own draw
+     - ``make ssn-mutants``
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``dv/ssn/model`` walks the input stream bit by bit for every host, keeps the
+packet and slice counters, and schedules each host's events (shift, sample,
+compare, insertion, finish, capture window) into per-cycle queues at the
+cycles that the specification's Timing section gives. It also holds the start
+check, the session, abort and drain cycles, the registers' values cycle by
+cycle, and the testbench core model. A core is a set of scan chains of
+programmable lengths behind its host's lanes, with a capture function that
+mixes every chain bit into the captured state, and an optional stuck flop. Each
+host has two cores of the same code: the testbench's, driven by the RTL's pins,
+and the model's own, driven by the predicted pins. The model stops with an
+error when an active host's core has a chain longer than the session's
+``SHIFT_LENGTH``.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``dv/tests/cases/ssn_tests.list`` names each test with its build and seed.
+Every test builds its streams from random core data and random slice contents
+(expected bits from the model's own cores, with random masks), starts the
+design's flops from random values and runs with the bound checkers. Besides the
+model, the testbench checks by itself that every bus bit outside the unload
+slices leaves the network unchanged after ``NETWORK_LATENCY`` cycles, and that
+every slice bit reaches its ``chan_in`` lane exactly once and in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - registers
+     - the register map, strobes and refusals around one session
+   * - unload_basic, compare_basic, mixed_modes, one_host
+     - sessions in unload and compare mode, both side by side, and every host
+       off but one
+   * - broadcast_fault, all_fail
+     - identical compare-mode cores on one slice with one core faulty, and
+       every compare failing, with the first-fail record read back
+   * - patterns_one, shift_one, shift_max
+     - ``PATTERNS`` 1, ``SHIFT_LENGTH`` 1 and 4,096
+   * - window_boundary
+     - the capture-window inequality accepted at equality and refused one
+       packet below, and 40 patterns at full rate at equality
+   * - packet_edges, slice_edges
+     - ``PACKET_BITS`` equal to the bus width and at ``MAX_PACKET_BITS``,
+       slices at packet bit 0, ending at ``PACKET_BITS``, longer than several
+       words, and a word holding the end of one slice and the start of the
+       next
+   * - valid_random, valid_burst, valid_full, valid_alternate
+     - gaps at random, in bursts, none, and in every other cycle, with words
+       before ``ssn_active`` and after ``done``
+   * - cfg_refused, busy_writes, start_busy
+     - every start-check cause, configuration writes while busy and in a
+       drain, starts while busy, in a drain and with ``ABORT`` in one write
+   * - abort_phases, abort_sweep, restart_same
+     - aborts in the load, the capture window, the final unload and the
+       trailer, in every cycle of the first network latency after a start, and
+       a restart after an aborted load with every mask bit set
+   * - reset_mid, reset_apb
+     - reset in mid-stream and in the decision and completion cycles of a
+       write, then an access and a bus word in the first cycle after it
+   * - requests_meet
+     - starts, aborts, writes and W1C around cycle *E*
+   * - targets
+     - the bus rate, the latencies, the shift count and the capture timing,
+       printed as ``TARGET`` lines
+   * - random
+     - random configurations, gaps, masks and aborts, with register reads while
+       sessions run
+
+Formal proof
+~~~~~~~~~~~~
+
+``dv/formal/ssn_count.sby`` proves the failing-compare count of
+``rlb_ssn_scan`` at two lanes, from any initial value of every register, with
+the unit's inputs held to its contract by assumptions. k-induction with
+smtbmc and Yices proves that between two cycles without a reset or a clear the
+count never decreases, grows by at most one, and stays at 0xFFFF_FFFF once
+there. A cover task shows that the assumptions reach the maximum. With the
+count made to wrap in a copy of the RTL, the proof fails with a trace. The
+bound assertions ``a_count_monotonic``, ``a_count_step`` and
+``a_count_saturates`` state the same in every simulation, which never reaches
+the maximum.
+
+Not run
+~~~~~~~
+
+Line and branch coverage and cover points of ``rtl/ssn``, proofs beyond the
+count, and gate-level simulation have not been run for this block (known
+issues).
