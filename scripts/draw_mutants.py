@@ -135,6 +135,67 @@ MBIST_DEFAULT_TEST = {
     "rlb_mbist_fail_log": ("top_mbist_small", "gonogo_faults", "1"),
 }
 
+# Streaming-scan units, their data targets, first-draw quotas and default tests. The
+# host wrapper only connects the node to the scan unit, so it has no lines to draw.
+SSN_UNITS = [
+    "rlb_ssn_regfile",
+    "rlb_ssn_ctrl",
+    "rlb_ssn_node",
+    "rlb_ssn_scan",
+    "rlb_ssn_hop",
+]
+
+SSN_DATA_TARGETS = {
+    "rlb_ssn_regfile": {
+        "w", "read_data", "rdata_q", "prdata", "addr_q", "wdata_q", "strb_q", "byte_mask",
+        "write_bits", "staging", "staging_next", "cfg.session", "host_staging",
+        "host_staging_next", "cfg.host", "capture_view", "host_cfg_view", "host_offset_view",
+        "host_build_view", "host_status_view", "irq_enable",
+    },
+    "rlb_ssn_ctrl": {
+        "slice_length", "slice_end", "session_causes", "window", "low_q", "high_q", "product_q",
+        "window_bits_q", "queue_low_q", "queue_high_q", "causes_q", "cfg_error_q", "progress_q",
+        "stat.cfg_error", "stat.progress",
+    },
+    "rlb_ssn_node": {
+        "host", "session_d.slice_bits", "session_d.out_bits", "session_d.wrap_limit",
+        "session_d.wrap_step", "session_d.slice_mask", "session_d.first.pos",
+        "session_d.first.a_first", "session_d.first.a_limit", "session_d.first.b_limit",
+        "session_d.first.a_base", "session_d.first.b_base", "offset", "position_next",
+        "runs_d.a_mask", "runs_d.b_mask", "runs_d.a_shift", "runs_d.b_shift", "runs_d.a_limit",
+        "runs_d.b_limit", "runs_d.a_base", "runs_d.b_base", "funnel_a", "funnel_b",
+        "slice_value", "buffer_value", "buffer_q", "slice_q", "scan.slice", "data_q", "base_a_q",
+        "base_b_q", "limit_a_q", "limit_b_q", "end_a_q", "end_b_q", "mask_a", "mask_b",
+        "mask_a_q", "mask_b_q", "shift_a_q", "shift_b_q", "sample_bits", "sample_bits_prev",
+        "source_a", "source_b", "placed_a", "placed_b", "out_data_q", "bus_out.data",
+    },
+    "rlb_ssn_scan": {
+        "in_bits", "out_bits", "in_lane_mask_q", "out_lane_mask_q", "mask_offset_q",
+        "expected_bits", "mask_bits", "chan_in_q", "sample_shift_q", "sample_pattern_q",
+        "sample_q", "out_bits_q", "out_bits_prev_q", "expected_q", "mask_q", "compare_shift_q",
+        "compare_pattern_q", "failing_lanes", "fail_count_q", "first_pattern_q", "first_shift_q",
+        "first_mask_q", "chan_in", "scan.out_bits", "scan.out_bits_prev", "result.result",
+    },
+    "rlb_ssn_hop": {"data_q", "bus_out.data"},
+}
+
+# Shares follow each unit's count of candidate lines, 8, 8, 9, 4 and 1 of the 30
+SSN_QUOTA = {
+    "rlb_ssn_regfile": (3, 5),
+    "rlb_ssn_ctrl": (5, 3),
+    "rlb_ssn_node": (4, 5),
+    "rlb_ssn_scan": (2, 2),
+    "rlb_ssn_hop": (1, 0),
+}
+
+SSN_DEFAULT_TEST = {
+    "rlb_ssn_regfile": ("top_ssn_small", "registers", "1"),
+    "rlb_ssn_ctrl": ("top_ssn_small", "random", "1"),
+    "rlb_ssn_node": ("unit_ssn_node_bw13", "node_stream", "1"),
+    "rlb_ssn_scan": ("top_ssn_small", "random", "1"),
+    "rlb_ssn_hop": ("top_ssn_small", "random", "1"),
+}
+
 # Each block draws from its own folder into its own table
 BLOCKS = {
     "lbist": {
@@ -146,6 +207,11 @@ BLOCKS = {
         "units": MBIST_UNITS, "data": MBIST_DATA_TARGETS, "quota": MBIST_QUOTA,
         "tests": MBIST_DEFAULT_TEST, "rtl": "rtl/mbist", "table": "dv/tests/cases/mbist_mutants.tsv",
         "prefix": "b", "results": "build/mbist_mutants/results.tsv",
+    },
+    "ssn": {
+        "units": SSN_UNITS, "data": SSN_DATA_TARGETS, "quota": SSN_QUOTA,
+        "tests": SSN_DEFAULT_TEST, "rtl": "rtl/ssn", "table": "dv/tests/cases/ssn_mutants.tsv",
+        "prefix": "s", "results": "build/ssn_mutants/results.tsv",
     },
 }
 UNITS = LBIST_UNITS
@@ -249,7 +315,7 @@ class Line:
 
 def parse_enums(text):
     """Enum types and members declared in a file, plus those of the package."""
-    types = {"mode_e", "weight_e", "weight_t"}
+    types = {"mode_e", "weight_e", "weight_t", "kind_e"}
     members = set()
     for body, name in re.findall(r"typedef\s+enum[^{]*\{([^}]*)\}\s*(\w+)\s*;", text, re.S):
         types.add(name)
