@@ -22,7 +22,7 @@ export MUTANT_TB_top_small MUTANT_TB_top_tree2 MUTANT_TB_unit_pattern_small \
 
 .PHONY: mutants lbist-mutants mutants-baseline mutants-run
 
-mutants: lbist-mutants mbist-mutants
+mutants: lbist-mutants mbist-mutants ssn-mutants
 
 # Check every testbench on the unchanged RTL first, then run one check per mutant
 lbist-mutants: $(MODEL_LIB) $(HEADER_LIB)
@@ -60,3 +60,30 @@ mbist-mutants: $(MBIST_MODEL_LIB) $(MBIST_UNIT_VLT)
 	  tail -n 1 build/logs/mbist-mutant-{}.log'
 	@env $(MBIST_MUTANT_ENV) $(CHECK) mbist-mutants-summary $(MUTANT_RUN) summary
 	@tail -n 1 build/logs/mbist-mutants-summary.log
+
+# Streaming-scan mutants: their own table, unit folder and work folder, run by the same script
+SSN_MUTANT_DIR ?= build/ssn_mutants
+SSN_MUTANT_ENV := MUTANT_TABLE=dv/tests/cases/ssn_mutants.tsv MUTANT_UNIT_DIR=rtl/ssn \
+  MUTANT_DIR=$(SSN_MUTANT_DIR)
+MUTANT_TB_top_ssn_small = $(SSN_TB_VFLAGS) $(SSN_TB_PARAMS_small) $(SSN_TB_CHECKERS) \
+  $(SSN_TB_SOURCES) $(SSN_TB_MODEL_LIB)
+MUTANT_TB_unit_ssn_node_bw13 = $(SSN_UNIT_VFLAGS) --top-module tb_ssn_node \
+  $(addprefix -G,$(SSN_NODE_GPARAMS_bw13)) -GMAX_PACKET_BITS=4096 $(abspath $(SSN_UNIT_VLT)) \
+  $(SSN_NODE_SOURCES)
+MUTANT_TB_unit_ssn_hop_s2 = $(SSN_UNIT_VFLAGS) --top-module tb_ssn_hop \
+  $(addprefix -G,$(SSN_HOP_GPARAMS_hop_s2)) $(abspath $(SSN_UNIT_VLT)) $(SSN_HOP_SOURCES)
+export MUTANT_TB_top_ssn_small MUTANT_TB_unit_ssn_node_bw13 MUTANT_TB_unit_ssn_hop_s2
+
+.PHONY: ssn-mutants
+
+# Check every testbench on the unchanged RTL first, then run one check per mutant
+ssn-mutants: $(SSN_TB_MODEL_LIB) $(SSN_UNIT_VLT)
+	@mkdir -p $(SSN_MUTANT_DIR) && rm -f $(SSN_MUTANT_DIR)/*.result && \
+	  date +%s > $(SSN_MUTANT_DIR)/start
+	@env $(SSN_MUTANT_ENV) $(MUTANT_RUN) testbenches | xargs -P $(MUTANT_JOBS) -I{} \
+	  env $(SSN_MUTANT_ENV) $(CHECK) ssn-mutants-baseline-{} $(MUTANT_RUN) baseline {}
+	@env $(SSN_MUTANT_ENV) $(MUTANT_RUN) ids | xargs -P $(MUTANT_JOBS) -I{} sh -c \
+	  'env $(SSN_MUTANT_ENV) $(CHECK) ssn-mutant-{} $(MUTANT_RUN) run {} | tr "\n" " "; echo; \
+	  tail -n 1 build/logs/ssn-mutant-{}.log'
+	@env $(SSN_MUTANT_ENV) $(CHECK) ssn-mutants-summary $(MUTANT_RUN) summary
+	@tail -n 1 build/logs/ssn-mutants-summary.log
