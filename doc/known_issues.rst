@@ -241,18 +241,15 @@ are its open targets and weaknesses.
        the testbench's mirror applies the commit early and would lose it.
      - None known.
    * - Setup phase inside an open APB access
-     - ``mbist`` setup_in_access is a known failure. It drives a setup phase
-       in the decision cycle of an open access, which breaks the protocol,
-       and the bound APB checker's block properties s_one_wait_state,
-       s_ready_after_wait, r_decision_in_access, r_rdata_zero_idle, r_id_read
-       and r_algo_idle_write decode the transfer from ``psel`` and
-       ``penable``, so they fire. Verilator 5.052 applies ``$assertoff`` to
-       every assertion whatever its scope, so the master's properties cannot
-       be switched off alone. Run past the assertions outside the list, the
-       test's own checks pass: every open access completes as addressed and
-       nothing else is written.
-     - None known. The checker, not the block, departs from the
-       specification's rule.
+     - ``mbist`` setup_in_access drives a setup phase in the decision cycle
+       of an open access seven times while the block is idle, on the small
+       and SoC builds with two seeds, and passes. Every open access
+       completes as addressed and the intruding setup writes nothing. The
+       test's intruding setup keeps the strobes and write data of the open
+       access. The bound APB checker reports a change of either in that
+       cycle as a protocol error, because what it would do to the open write
+       is not defined.
+     - None known.
    * - Reference model's faults
      - A coupling fault's victim never disturbs a further cell, address-decoder
        faults act on physical words after the repair mapping, and a memory
@@ -280,7 +277,14 @@ are its open targets and weaknesses.
        checkers off: a refused ``PAUSE_CYCLES`` write reaching staging
        (busy_writes), the log's write pointer moving on a full log
        (log_full), and a head written from the wrong entry, which the ports
-       cannot show.
+       cannot show. The APB checker's block properties now follow its own
+       model of decision cycles and its own copy of each access's request,
+       so a setup phase inside an open access starts no access for them, and
+       m_access_follows_setup and m_request_stable accept that setup phase
+       and no other departure. In a second probe outside CI on the small
+       build, each of the 23 properties changed for this fired on a
+       deliberate fault planted in a copy of the RTL (21 properties) or of
+       the testbench APB master (2).
      - A limit of the checkers.
    * - Fail-log entries without reset
      - The 16 log entries are data flops with no reset. ``make

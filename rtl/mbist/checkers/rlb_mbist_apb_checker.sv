@@ -114,41 +114,72 @@ module rlb_mbist_apb_checker
   endfunction
 
   logic setup;
+  logic start;
+  logic intrusion;
   logic waiting;
   logic writing;
   logic [APB_ADDR_WIDTH+APB_DATA_WIDTH/8+3:0] request;
   logic [APB_ADDR_WIDTH-1:0] word_address;
+  logic [APB_ADDR_WIDTH-1:0] open_address_q;
+  logic open_write_q;
+  logic [APB_DATA_WIDTH-1:0] open_wdata_q;
+  logic [APB_DATA_WIDTH/8-1:0] open_strb_q;
+  logic open_write;
   logic irq_pending;
   logic ctrl_write;
   logic pop_write;
   logic refused_write;
   logic decision_model_q;
+  logic read_done_q;
 
+  // Tell a setup that starts an access from one inside a decision cycle
+  // A setup inside a decision cycle breaks the protocol and is ignored, so it starts no
+  // access. The block properties therefore follow the open access through the request
+  // captured at its own setup, not through the bus.
   assign setup = psel && !penable;
+  assign start = setup && !decision_model_q;
+  assign intrusion = setup && decision_model_q;
   assign waiting = psel && penable && !pready;
   assign writing = (setup || waiting) && pwrite;
   assign request = {paddr, pwrite, pstrb, pprot};
   assign word_address = {paddr[APB_ADDR_WIDTH-1:2], 2'b00};
   assign irq_pending = |(irq_status & irq_enable);
-  assign ctrl_write = waiting && pwrite && word_address == ADDR_CTRL;
-  assign pop_write = waiting && pwrite && word_address == ADDR_LOG_POP;
-  assign refused_write = waiting && pwrite && (!is_mapped(
-      word_address
-  ) || (lock && is_locked(
-      word_address
-  )) || (busy && is_guarded(
-      word_address
-  )) || (!repair_rst_n && is_repair(
-      word_address
-  )));
 
   // Follow the decision cycles
-  // A setup inside a decision cycle breaks the protocol and is ignored, so it starts none.
-  always_ff @(posedge clk) decision_model_q <= rst_n && setup && !decision_model_q;
+  always_ff @(posedge clk) decision_model_q <= rst_n && start;
+
+  // Capture the request at the setup of each access
+  always_ff @(posedge clk) begin
+    if (start) begin
+      open_address_q <= word_address;
+      open_write_q <= pwrite;
+      open_wdata_q <= pwdata;
+      open_strb_q <= pstrb;
+    end
+  end
+
+  // Mark the completion of a read
+  always_ff @(posedge clk) read_done_q <= rst_n && decision_model_q && !open_write_q;
+
+  // Decode the open access in its decision cycle
+  assign open_write = decision_model_q && open_write_q;
+  assign ctrl_write = open_write && open_address_q == ADDR_CTRL;
+  assign pop_write = open_write && open_address_q == ADDR_LOG_POP;
+  assign refused_write = open_write && (!is_mapped(
+      open_address_q
+  ) || (lock && is_locked(
+      open_address_q
+  )) || (busy && is_guarded(
+      open_address_q
+  )) || (!repair_rst_n && is_repair(
+      open_address_q
+  )));
 
   // Master: setup is followed by an access phase
+  // A setup in the decision cycle of an open access is accepted in its place, because the
+  // block ignores it. That setup must then be followed by the access phase itself.
   m_access_follows_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable || intrusion);
 
   // Master: penable only inside a selected transfer
   m_enable_with_select :
@@ -159,8 +190,15 @@ module rlb_mbist_apb_checker
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable);
 
   // Master: request held from setup to completion
+  // A setup in the decision cycle of an open access may bring its own address, direction and
+  // protection, which the block ignores. Its strobes and write data must still be held,
+  // because what a change of them would do to the open write is not defined.
   m_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) setup || waiting |=> $stable(request));
+  assert property (@(posedge clk) disable iff (!rst_n) setup || waiting |=> $stable(
+      request
+  ) || intrusion && $stable(
+      pstrb
+  ));
 
   // Master: write data held from setup to completion
   m_wdata_stable :
@@ -176,11 +214,13 @@ module rlb_mbist_apb_checker
 
   // Slave: exactly one wait state
   s_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> !pready ##1 pready);
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !pready ##1 pready);
 
-  // Slave: no response without a preceding wait state
+  // Slave: no response without a preceding decision cycle
   s_ready_after_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(rst_n && waiting));
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(
+      rst_n && decision_model_q && psel && !pready
+  ));
 
   // Slave: response idle from the cycle after a reset cycle
   s_idle_after_reset :
@@ -191,55 +231,56 @@ module rlb_mbist_apb_checker
   assert property (@(posedge clk) disable iff (!rst_n) decision == decision_model_q);
 
   r_request_captured :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> decision &&
-      captured_address == paddr[APB_ADDR_WIDTH-1:2] && captured_write == pwrite &&
-      captured_wdata == pwdata && captured_strb == pstrb);
+  assert property (@(posedge clk) disable iff (!rst_n) decision_model_q |-> decision &&
+      captured_address == open_address_q[APB_ADDR_WIDTH-1:2] &&
+      captured_write == open_write_q && captured_wdata == open_wdata_q &&
+      captured_strb == open_strb_q);
 
   // Register file: read data only in an accepted read completion
   r_rdata_zero_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(pready && !pwrite && !pslverr) |-> prdata == '0);
+      !(pready && read_done_q && !pslverr) |-> prdata == '0);
 
   // Register file: unmapped addresses refused
   r_unmapped_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !is_mapped(
+  assert property (@(posedge clk) disable iff (!rst_n) start && !is_mapped(
       word_address
   ) |=> ##1 pslverr);
 
   // Register file: mapped reads accepted, repair registers only outside their reset
   r_mapped_read_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_mapped(
+  assert property (@(posedge clk) disable iff (!rst_n) start && !pwrite && is_mapped(
       word_address
   ) && !is_repair(
       word_address
   ) |=> ##1 !pslverr);
 
   r_repair_read_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_repair(
+  assert property (@(posedge clk) disable iff (!rst_n) start && !pwrite && is_repair(
       word_address
   ) ##1 repair_rst_n |=> !pslverr);
 
   // Register file: repair registers refused while repair_rst_n is low
   r_repair_reset_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && is_repair(
+  assert property (@(posedge clk) disable iff (!rst_n) start && is_repair(
       word_address
   ) ##1 !repair_rst_n |=> pslverr);
 
   // Register file: locked targets refused
   r_locked_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_locked(
+  assert property (@(posedge clk) disable iff (!rst_n) start && pwrite && is_locked(
       word_address
   ) ##1 lock |=> pslverr);
 
   // Register file: session, algorithm and repair writes refused while busy
   r_busy_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_guarded(
+  assert property (@(posedge clk) disable iff (!rst_n) start && pwrite && is_guarded(
       word_address
   ) ##1 busy |=> pslverr);
 
   // Register file: other mapped writes accepted
   r_mapped_write_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_mapped(
+  assert property (@(posedge clk) disable iff (!rst_n) start && pwrite && is_mapped(
       word_address
   ) ##1
       !(lock && is_locked(
@@ -252,14 +293,14 @@ module rlb_mbist_apb_checker
 
   // Register file: log head words read zero while the log is empty
   r_empty_log_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_log_head(
+  assert property (@(posedge clk) disable iff (!rst_n) start && !pwrite && is_log_head(
       word_address
   ) ##1 log_count == '0 |=> prdata == '0);
 
   // Register file: ID reads the block identifier
   r_id_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup && !decision_model_q && !pwrite && word_address == ADDR_ID |=> ##1 prdata == ID_VALUE);
+      start && !pwrite && word_address == ADDR_ID |=> ##1 prdata == ID_VALUE);
 
   // Register file: a refused write leaves staging, IRQ_ENABLE and LOCK alone
   // The algorithm table has its own check below.
@@ -280,11 +321,11 @@ module rlb_mbist_apb_checker
   // Register file: every accepted START or ABORT is forwarded
   r_start_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_write && !lock && pstrb[0] && pwdata[CTRL_START_BIT] |-> apb_start);
+      ctrl_write && !lock && open_strb_q[0] && open_wdata_q[CTRL_START_BIT] |-> apb_start);
 
   r_abort_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_write && !lock && pstrb[0] && pwdata[CTRL_ABORT_BIT] |-> apb_abort);
+      ctrl_write && !lock && open_strb_q[0] && open_wdata_q[CTRL_ABORT_BIT] |-> apb_abort);
 
   // Register file: LOG_POP forwarded in its decision cycle only
   r_pop_in_decision :
@@ -292,7 +333,7 @@ module rlb_mbist_apb_checker
 
   r_pop_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_write && pstrb[0] && pwdata[0] |-> log_pop);
+      pop_write && open_strb_q[0] && open_wdata_q[0] |-> log_pop);
 
   // Register file: LOCK holds until rst_n and sets on an accepted write
   r_lock_held :
@@ -300,7 +341,7 @@ module rlb_mbist_apb_checker
 
   r_lock_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_write && pstrb[1] && pwdata[CTRL_LOCK_BIT] |=> lock);
+      ctrl_write && open_strb_q[1] && open_wdata_q[CTRL_LOCK_BIT] |=> lock);
 
   // Register file: an event sets its bit even against a W1C at the same edge
   r_event_wins :
@@ -341,8 +382,8 @@ module rlb_mbist_apb_checker
 
     always_ff @(posedge clk) begin
       entry_q <= algorithm[e];
-      write_q <= !rst_n || (waiting && pwrite && word_address == ADDR_ALGO + 16'(4 * e) &&
-          !busy && !lock);
+      write_q <= !rst_n || (open_write && open_address_q == ADDR_ALGO + 16'(4 * e) && !busy &&
+          !lock);
     end
 
     r_algo_idle_write :
@@ -368,8 +409,8 @@ module rlb_mbist_apb_checker
       repair_q <= repair_regs[m];
       repair_reset_q <= !repair_rst_n;
       repair_write_q <= !repair_rst_n || (rst_n && commit && commit_mask[m]) ||
-          (rst_n && waiting && pwrite && is_repair_of(
-          word_address, m
+          (rst_n && open_write && is_repair_of(
+          open_address_q, m
       ) && !busy && !lock);
     end
 
