@@ -67,6 +67,8 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
       "valid_full": test_valid(VALID_FULL);
       "valid_alternate": test_valid(VALID_ALTERNATE);
       "cfg_refused": test_cfg_refused();
+      "overlap_order": test_overlap_order();
+      "masked_mismatch": test_masked_mismatch();
       "busy_writes": test_busy_writes();
       "start_busy": test_start_busy();
       "abort_phases": test_abort_phases();
@@ -719,6 +721,227 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
       abort_at(r0 + 3, "before K");
       if (cfg_error != 0 || st_cfg_err) error("abort before K left a configuration error");
     end
+  endtask
+
+  // A compare host and a higher-numbered unload host, one bit over at either end of the
+  // compare slice (side 0 its last bit, side 1 its first), or touching when overlap is 0.
+  // The other hosts are placed apart, in compare mode or off.
+  function setup_t pair_setup(int low, int high, int side, int overlap);
+    setup_t u = empty_setup();
+    int base = $urandom_range(3);
+    int last;
+    random_host(u, low, MODE_COMPARE);
+    random_host(u, high, MODE_UNLOAD);
+    if (side == 0) begin
+      u.offset[low] = base;
+      u.offset[high] = base + slice_of(u, low) - overlap;
+    end else begin
+      u.offset[high] = base;
+      u.offset[low] = base + slice_of(u, high) - overlap;
+    end
+    last = slice_total(u);
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (h == low || h == high || $urandom_range(1) == 0) continue;
+      random_host(u, h, MODE_COMPARE);
+      u.offset[h] = last + int'($urandom_range(2));
+      last = u.offset[h] + slice_of(u, h);
+    end
+    u.packet_bits = (last > build.bus_width) ? last : build.bus_width;
+    u.shift_length = 3;
+    u.patterns = 2;
+    u.capture_packets = min_capture_packets(u);
+    return u;
+  endfunction
+
+  // Refuse a configuration whose only fault is an overlapping unload slice
+  task refuse_overlap(setup_t u, string what);
+    bit [31:0] overlap_only = 32'h1 << ERR_OVERLAP;
+    bit [31:0] model_causes;
+    note($sformatf("refused start: %s", what));
+    configure(u);
+    mdl_config();
+    model_causes = 32'(ssm_cfg_check());
+    if (model_causes != overlap_only) error($sformatf("%s: model CFG_ERROR 0x%03h", what, model_causes));
+    session(-1, 0);
+    if (!sess.refused || sess.cfg_error != model_causes) begin
+      error($sformatf("%s: testbench CFG_ERROR 0x%03h, model 0x%03h", what, sess.cfg_error,
+                      model_causes));
+    end
+    read(REG_CFG_ERROR, last_read);
+    if (last_read != overlap_only) error($sformatf("%s: CFG_ERROR reads 0x%03h", what, last_read));
+    read(REG_STATUS, last_read);
+  endtask
+
+  // Every pair of hosts with the unload host the higher-numbered one
+  task test_overlap_order();
+    string ends[2] = '{"last", "first"};
+    if (build.num_hosts < 2) fail("the build has a single host");
+    for (int low = 0; low < build.num_hosts - 1; low++) begin
+      for (int high = low + 1; high < build.num_hosts; high++) begin
+        for (int side = 0; side < 2; side++) begin
+          setup_t u = pair_setup(low, high, side, 1);
+          refuse_overlap(u, $sformatf("unload host %0d over the %s bit of compare host %0d",
+                                      high, ends[side], low));
+
+          // Touching slices are accepted
+          u = pair_setup(low, high, side, 0);
+          note($sformatf("unload host %0d touches the %s bit of compare host %0d", high,
+                         ends[side], low));
+          size_cores(u.shift_length, 0);
+          configure(u);
+          mdl_config();
+          if (ssm_cfg_check() != 0) error($sformatf("model refuses touching slices, 0x%03h", ssm_cfg_check()));
+          session();
+          if (sess.refused) error($sformatf("touching slices refused, CFG_ERROR 0x%03h", sess.cfg_error));
+        end
+      end
+    end
+    read_all();
+  endtask
+
+  // Random lane of a nonzero lane set
+  function int pick_lane(bit [31:0] lanes);
+    int set[$];
+    for (int i = 0; i < 32; i++) if (lanes[i]) set.push_back(i);
+    return set[$urandom_range(set.size() - 1)];
+  endfunction
+
+  // Random masks, with expected bits flipped on masked-out and on compared lanes. Round 0
+  // flips masked-out lanes only, so every compare must pass.
+  task test_masked_mismatch();
+    mask_mode = 1;
+    for (int round = 0; round < 3; round++) begin
+      setup_t u = empty_setup();
+      longint r;
+      int expect_count[MAX_HOSTS];
+      longint expect_first[MAX_HOSTS];
+      bit [31:0] expect_mask[MAX_HOSTS];
+      int hidden = 0;
+      bit expect_fail = 0;
+      for (int h = 0; h < build.num_hosts; h++) begin
+        random_host(u, h, MODE_COMPARE);
+        if (u.out_bits[h] < 2 && build.out_lanes[h] > 1) u.out_bits[h] = 2;
+      end
+      u.shift_length = $urandom_range(6, 3);
+      u.patterns = $urandom_range(4, 2);
+      u.settle = $urandom_range(3, 1);
+      u.pulses = $urandom_range(4, 1);
+      u.packet_bits = 0;
+      place(u, 2);
+      u.capture_packets = min_capture_packets(u) + $urandom_range(1);
+      size_cores(u.shift_length, round == 2);
+      configure(u);
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+
+      // Flip expected bits and count the compares that must fail
+      for (int h = 0; h < build.num_hosts; h++) begin
+        host_track t = next_stream.host[h];
+        bit [31:0] used = 32'(width_mask(t.out_bits));
+        expect_count[h] = 0;
+        expect_first[h] = -1;
+        expect_mask[h] = 0;
+        for (longint k = u.shift_length; k < longint'(u.patterns + 1) * u.shift_length; k++) begin
+          bit [31:0] mask = slice_field(next_stream, packet_of(next_stream, k + 1),
+                                        t.offset + t.in_bits + t.out_bits, t.out_bits);
+          bit [31:0] masked_out = ~mask & used;
+          bit [31:0] compared = mask & used;
+          bit [31:0] failing = 0;
+          bit flip_compared = round > 0 && compared != 0 &&
+              (expect_first[h] < 0 || $urandom_range(2) == 0);
+          if (masked_out != 0 && (round == 0 || flip_compared || $urandom_range(1) == 1)) begin
+            int lane_index = pick_lane(masked_out);
+            flip_expected(next_stream, h, k, lane_index);
+            hidden++;
+          end
+          if (flip_compared) begin
+            failing[pick_lane(compared)] = 1;
+            failing |= compared & $urandom;
+            for (int i = 0; i < t.out_bits; i++) if (failing[i]) flip_expected(next_stream, h, k, i);
+            expect_count[h]++;
+            if (expect_first[h] < 0) begin
+              expect_first[h] = k;
+              expect_mask[h] = failing;
+            end
+          end
+        end
+        if (expect_count[h] != 0) expect_fail = 1;
+      end
+      note($sformatf("round %0d: %0d flips on masked-out lanes, session must %s", round, hidden,
+                     expect_fail ? "fail" : "pass"));
+      if (hidden == 0) error("no masked-out lane drew a flip");
+      start(r);
+      wait_session();
+      check_counts(sess);
+      check_masked_results(expect_count, expect_first, expect_mask, expect_fail);
+      read_all();
+    end
+  endtask
+
+  // Results of a session against the model and against the flips on compared lanes
+  task check_masked_results(int expect_count[MAX_HOSTS], longint expect_first[MAX_HOSTS],
+                            bit [31:0] expect_mask[MAX_HOSTS], bit expect_fail);
+    longint c = vif.cycle - 1;
+    int active_now;
+    int done_now;
+    int pass_now;
+    int fail_now;
+    int finished[MAX_HOSTS];
+    int failed[MAX_HOSTS];
+    int count[MAX_HOSTS];
+    int first_pattern[MAX_HOSTS];
+    int first_shift[MAX_HOSTS];
+    int first_mask[MAX_HOSTS];
+
+    // Take every model result in one cycle, before the reads move time on
+    if (ssm_expect_top(c, active_now, done_now, pass_now, fail_now) != 0) fail("model has no result ports");
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (ssm_expect_result(h, c, finished[h], failed[h], count[h], first_pattern[h],
+                            first_shift[h], first_mask[h]) != 0) begin
+        fail("model has no results");
+      end
+    end
+    if (done_now != 1 || fail_now != int'(expect_fail) || pass_now != int'(!expect_fail)) begin
+      error($sformatf("model done %0d pass %0d fail %0d, the flips give fail %0d", done_now,
+                      pass_now, fail_now, expect_fail));
+    end
+    if (vif.done !== 1'b1 || vif.fail !== expect_fail || vif.pass !== !expect_fail) begin
+      error($sformatf("done %0d pass %0d fail %0d, the flips give fail %0d", vif.done, vif.pass,
+                      vif.fail, expect_fail));
+    end
+
+    // Model against the flips on compared lanes
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (count[h] != expect_count[h] || failed[h] != int'(expect_count[h] != 0) ||
+          32'(first_mask[h]) != expect_mask[h]) begin
+        error($sformatf("host %0d model FAIL_COUNT %0d FAIL %0d FIRST_MASK 0x%0h, flips give %0d %0d 0x%0h",
+                        h, count[h], failed[h], first_mask[h], expect_count[h],
+                        expect_count[h] != 0, expect_mask[h]));
+      end
+      if (expect_first[h] >= 0 &&
+          (first_pattern[h] != int'(expect_first[h] / sess.shift_length - 1) ||
+           first_shift[h] != int'(expect_first[h] % sess.shift_length))) begin
+        error($sformatf("host %0d model first failure at pattern %0d shift %0d, flips give sample %0d",
+                        h, first_pattern[h], first_shift[h], expect_first[h]));
+      end
+    end
+
+    // Registers against the model
+    for (int h = 0; h < build.num_hosts; h++) begin
+      bit [15:0] base = REG_RESULT_BASE + 16'(32 * h);
+      read(base + 16'h4, last_read);
+      if (last_read != 32'(count[h])) begin
+        error($sformatf("host %0d FAIL_COUNT reads %0d, model %0d", h, last_read, count[h]));
+      end
+      read(base + 16'h10, last_read);
+      if (last_read != 32'(first_mask[h])) begin
+        error($sformatf("host %0d FIRST_MASK reads 0x%0h, model 0x%0h", h, last_read, first_mask[h]));
+      end
+      read(base, last_read);
+      if (last_read[1] != 1'(failed[h])) begin
+        error($sformatf("host %0d HOST_STATUS.FAIL reads %0d, model %0d", h, last_read[1], failed[h]));
+      end
+    end
+    note("results match the model and the flips on compared lanes");
   endtask
 
   // Configuration writes while busy, in a session and in an abort's drain
