@@ -1168,9 +1168,14 @@ every slice bit reaches its ``chan_in`` lane exactly once and in order.
    * - valid_random, valid_burst, valid_full, valid_alternate
      - gaps at random, in bursts, none, and in every other cycle, with words
        before ``ssn_active`` and after ``done``
-   * - cfg_refused, busy_writes, start_busy
-     - every start-check cause, configuration writes while busy and in a
-       drain, starts while busy, in a drain and with ``ABORT`` in one write
+   * - cfg_refused, overlap_order, busy_writes, start_busy
+     - every start-check cause, an unload slice overlapping a lower-numbered
+       compare host by one bit at either end, configuration writes while busy
+       and in a drain, starts while busy, in a drain and with ``ABORT`` in
+       one write
+   * - masked_mismatch
+     - mismatches on masked-out and compared lanes, with the count, the
+       first-fail record and the result checked against the model
    * - abort_phases, abort_sweep, restart_same
      - aborts in the load, the capture window, the final unload and the
        trailer, in every cycle of the first network latency after a start, and
@@ -1200,6 +1205,24 @@ count made to wrap in a copy of the RTL, the proof fails with a trace. The
 bound assertions ``a_count_monotonic``, ``a_count_step`` and
 ``a_count_saturates`` state the same in every simulation, which never reaches
 the maximum.
+
+Mutation testing
+~~~~~~~~~~~~~~~~
+
+``dv/tests/cases/ssn_mutants.tsv`` holds the block's 30 rows, drawn by
+``scripts/draw_mutants.py --block ssn`` with the seed in the table's header
+and run by ``scripts/run_mutants.py`` with the block's table and unit folder,
+half in control logic, across the register file, the controller, the node, the
+scan unit and the repeater stages. Each row is applied to its own copy of
+``rtl/`` under ``build/ssn_mutants/`` and never to the design. Node rows run
+against the node testbench, the repeater row against a testbench of the
+repeater stages (``dv/ssn/unit/tb_ssn_hop.sv``), and the others against
+top-level tests of the small build. s18 changes a reset literal that packs to
+the same value, and ``dv/mutants/s18.eqy`` proves the node unchanged.
+The first run left s10 and s29 alive, because no test had an unload host
+overlapping a lower-numbered host, and none combined mismatches with masks.
+overlap_order and masked_mismatch were written for them and kill both, so
+29 rows are killed and one is proved equivalent.
 
 Not run
 ~~~~~~~

@@ -7,9 +7,10 @@ decompressor, pulses the core's clock gates for shift and at-speed
 launch-off-capture in up to eight clock domains, and compacts every unload
 through an X-masking XOR compactor into a MISR whose final value is compared with
 a golden signature. Software reaches it over APB4, and a safety manager can start
-and abort in-field runs with two pins. The repository also holds a companion
-block of its own, the SRAM BIST engine with repair (see SRAM BIST engine
-below), which uses none of the LBIST block's units.
+and abort in-field runs with two pins. The repository also holds two companion
+blocks, each usable alone and using none of the LBIST block's units: the SRAM
+BIST engine with repair and the streaming-scan network (see their sections
+below).
 
 ```
           APB4                                    sm_start  sm_abort
@@ -96,7 +97,9 @@ runs, the SymbiYosys proofs and the mutants, and ends with a line
 `N passed, N failed`. The same groups run the SRAM BIST block's lint,
 elaboration, tests, coverage, proofs and mutants, which `make mbist-lint`,
 `make mbist-elab`, `make mbist-test`, `make mbist-coverage`, `make formal-mbist_*`
-and `make mbist-mutants` run alone. `make lint`, `make test`, `make elab`,
+and `make mbist-mutants` run alone, and the streaming-scan network's lint,
+elaboration, tests, proof and mutants, which `make ssn-lint`, `make ssn-elab`,
+`make ssn-test`, `make formal-ssn_count` and `make ssn-mutants` run alone. `make lint`, `make test`, `make elab`,
 `make coverage`, `make formal` and `make mutants` run one group. `make coverage`
 runs no test. It reads the coverage data that the test runs of the last
 `make test` left for both blocks. `.ci/run`
@@ -214,7 +217,7 @@ block, and it uses none of the LBIST block's units.
 | Result | Figure | Make target |
 | --- | --- | --- |
 | Reference-model self-test (hand-worked cycle numbers, address orders, backgrounds, MB2 and MB4 cases, 4,500 random fail maps against the search) | 539 of 539 checks pass | `make mbist-model-test` |
-| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 103 of 103 pass | `make mbist-top-test` |
+| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 119 of 119 pass | `make mbist-top-test` |
 | Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 748 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
 | Repair analysis, 10,000 random maps per spare configuration (0 to 2 rows by 0 to 2 IOs, 64-bit and 39-bit words), with all spares good and with faulty spares | 360,000 maps, 80,559 repairable: 0 misses, 0 false claims, 0 solutions above the minimum | `make mbist-unit-test` |
 | Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
@@ -232,6 +235,88 @@ block, and it uses none of the LBIST block's units.
 
 The SoC build has not been laid out, as
 `doc/known_issues.rst` lists.
+
+## Streaming-scan network
+
+`rlb_ssn_top` carries the scan channel data of several cores over one on-chip
+bus of 8 to 64 bits. The data travels in packets of `PACKET_BITS` bits, one per
+shift cycle, packed back to back across bus words. A host per core takes its
+slice of every packet, shifts its core's channels, runs the core's capture, and
+either returns the core's scan-out bits in its slice (unload mode) or compares
+them on chip with expected and mask bits from the slice (compare mode), so
+identical cores can share one slice. Its APB, start, abort and result
+conventions are those of the LBIST block, and it uses no unit of the other
+blocks.
+
+```
+  APB4
+    |
++---v-------------+  shadow config   +-----------------+
+| rlb_ssn_regfile |----------------->| rlb_ssn_ctrl    |--> ssn_active done
+| results, irq    |<-----------------| check, marker,  |    pass fail
++-----------------+  status, results | abort drain     |
+                                     +--+-----------+--+
+                       clear, start, abort |        | marker
+              +----------------------------+        v
+              |               +-------------+  +-------------+
+ ssn_in ----> | input stage --> rlb_ssn_host --> rlb_ssn_hop --> ... --> ssn_out
+              |               | node: slice  |  0 to 2 stages
+              +-------------->| runs, insert |
+                              | scan: shift, |--> chan_in scan_en shift_en capture_en
+                              | capture, cmp |<-- chan_out
+                              +--------------+
+```
+
+### Features
+
+- One to 16 hosts on a bus of any width from 8 to 64 bits, 1 to 32 channel
+  lanes in and out per host, and 0 to 2 repeater stages after each host, set by
+  8-bit lanes of three parameters. `rtl/ssn/rlb_ssn_soc.f` is the SoC build
+  (32-bit bus, four hosts of 16, 16, 8 and 4 lanes, packets up to 1,024 bits)
+  and `rtl/ssn/rlb_ssn_small.f` the small build (16-bit bus, two hosts of 4
+  lanes, packets up to 256 bits).
+- Packets of any length from the bus width up to `MAX_PACKET_BITS`, with no
+  padding, and slices anywhere in the packet. Each host takes both runs of its
+  slice in a word in one cycle and adds a fixed latency of 4 cycles in every
+  mode and in idle, and each repeater stage 1.
+- One bus word per cycle with no backpressure. Idle words pass uncounted, and
+  a marker aligns every host to the same first word of a session.
+- Per host: unload or compare mode, scan enable with a settle time of 1 to 255
+  cycles, 1 to 4 capture pulses, a saturating 32-bit count of failing
+  compares, and the pattern, shift and lanes of the first failing compare.
+- A start check that refuses, with a cause bit each, overlapping unload slices
+  and stream layouts that cannot cover the capture window, an abort with a
+  drain of the network's latency, and W1C interrupts. `sw/rlb_ssn_regs.h` is
+  its register header.
+
+### Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/ssn_interface.rst` | ports, registers, packet format, host timeline, session, abort and reset |
+| `doc/ssn_design.rst` | units and their interface contracts |
+| `doc/design_review.rst` | review findings of the plan and the specification (section Streaming-scan network) |
+| `doc/verification.rst` | tests, the reference model and the proof (section Streaming-scan network) |
+| `doc/synthesis.rst` | synthesis figures (section Streaming-scan network) |
+| `doc/known_issues.rst` | open targets and weaknesses (section Streaming-scan network) |
+
+### Measured results
+
+| Result | Figure | Make target |
+| --- | --- | --- |
+| Reference-model self-test (hand-worked sessions at bus width 8 with packets of 10, 9 and 8 bits, every start-check cause, SN1 to SN5 cases, abort, reset, 60 random sessions against a second derivation) | 21 of 21 pass | `make ssn-model-test` |
+| Node against a bit-serial implementation of the stream (bus widths 8, 13, 32 and 64, random packets, slices, gaps, aborts and resets) | 24 of 24 runs pass, over 120,000 packets per bus width; the repeater stages alone at 0, 1 and 2 stages, 9 of 9 runs | `make ssn-unit-test` |
+| Top-level tests against the model, every core-side pin and every out word compared in every cycle (small, SoC, a 13-bit bus with two repeater stages on every hop, a 64-bit bus; random flop values at start, checkers bound) | 112 of 112 pass | `make ssn-top-test` |
+| Bus rate | one word per cycle with no stall; a session of *T* packets takes exactly ceil(*T* · `PACKET_BITS` / bus width) valid words on all four builds | `make ssn-top-test` (`targets`) |
+| Latency | 9 cycles (small), 19 (SoC), 19 (13-bit bus), 6 (64-bit bus), each equal to `NETWORK_LATENCY`; each host 4 cycles and each repeater stage 1 | `make ssn-top-test` (`targets`) |
+| Shift and capture | exactly (`PATTERNS` + 1) · `SHIFT_LENGTH` shifts per active host; `scan_en` low exactly `SETTLE` cycles before every first capture pulse; at the start check's equality every capture window is exactly `WINDOW` cycles over 40 patterns | `make ssn-top-test` (`targets`, `window_boundary`) |
+| Failing-compare count (never decreases, steps by one, holds at its maximum) | proved unbounded by k-induction | `make formal-ssn_count` |
+| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +546.8 ps (slow corner), +736.6 ps between flops; hold between flops +36.7 ps (fast corner); 32,632 cells, 4,961 flops | `make synth-ssn_soc` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +546.8 ps (slow corner), +704.2 ps between flops; hold between flops +36.7 ps; 12,304 cells, 2,023 flops | `make synth-ssn_small` (outside CI) |
+| Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 29 killed, 1 proved equivalent by eqy | `make ssn-mutants` |
+
+Line and branch coverage, proofs beyond the count, layout and gate-level
+simulation of this block have not been run, as `doc/known_issues.rst` lists.
 
 ## Release 1.0
 
