@@ -827,9 +827,9 @@ and the cover points of ``rtl/mbist/checkers``. The exclusions are the
 controller's default state arm, the constant functions that only set parameters,
 and the port's background function, whose ``case`` arms end in ``return`` and
 which Verilator 5.052 never counts (``gonogo_clean`` runs every background
-against the model's write data). The last run of ``make mbist-top-test``
-followed by ``make mbist-coverage`` hit 1,012 of 1,012 lines, 785 of 785 branch
-arms and 84 of 84 cover points from the 103 runs of all four builds.
+against the model's write data). In the last ``.ci/run``, ``make coverage`` hit
+1,012 of 1,012 lines, 785 of 785 branch arms and 84 of 84 cover points from the
+119 runs of all four builds.
 
 Test plan
 ~~~~~~~~~
@@ -912,6 +912,17 @@ cycle, and its register reads with the specification's rules. You run one with
    * - Writes refused under ``LOCK`` and while busy, and a W1C meeting its event
      - ``lock``, ``busy_writes``, ``staging_meet``, ``irq_meet``
      - small
+   * - A session started with entries left in the fail log, full with drops
+       or with its pointers moved by pops
+     - ``log_restart``
+     - small, soc
+   * - ``ALGO``, repair and ``SESSION_CFG`` writes in *R* + 1 of a chained
+       ``sm_start``, and repair reads decided in *E* - 1
+     - ``chain_writes``, ``commit_read``
+     - small, soc
+   * - A setup phase in the decision cycle of an open access
+     - ``setup_in_access``
+     - small, soc
 
 Cover points
 ~~~~~~~~~~~~
