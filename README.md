@@ -338,11 +338,12 @@ These were not met or not run:
 
 - the layout of the SRAM BIST SoC build (`make pnr-mbist_soc`), which was not
   run, because the large LBIST layout needs the machine alone and ran first;
-- LARGE_LAYOUT_LINE
+- a finished layout of the LBIST large build at 256 chains with the current
+  port constraints (known issues);
+- the streaming-scan network's coverage, layout and gate-level checks.
 
 The streaming-scan network (`rlb_ssn_top`) is in the repository with every
-unit built and tested at the top level, but it is not part of release 1.1:
-its coverage, layout and gate-level checks have not been run.
+unit built and tested at the top level, but it is not part of release 1.1.
 
 ## Release 1.0
 
