@@ -13,25 +13,6 @@ Targets not yet met or measured
 
    * - Target
      - Status
-   * - Layout of the large build at 256 chains
-     - Not met by a layout run with the constraints of this tree. The first
-       run of ``make pnr-large_256``, with the earlier port model (a virtual
-       clock at a fixed 200 ps to 370 ps latency, which held the fast
-       corner's outputs until 370 ps), routes every net with no router
-       violation and meets setup at both corners, but misses hold at ``BC``
-       by 23.7 ps on output ports. That routed layout, timed by hand in
-       OpenSTA with the constraints of this tree, meets every check (worst
-       setup +73.9 ps at ``WC``, worst hold +32.9 ps at ``BC``), but it was
-       not produced with them. The second run, with them, reached global route
-       with every check met on the global route's parasitics (3,473 hold
-       buffers, setup +95.6 ps). Its detailed route, which could not share the
-       machine with the small build's, started only after that one ended and
-       had not finished when this list was written. The clock
-       skew of that run's tree at global route, 63.0 ps, is above the 60 ps
-       allowance of the port constraints, so a routed tree of that skew would
-       leave a far-end flop up to 3 ps outside the window that the
-       constraints assume. The large build at full size is synthesized and
-       timed only (``make synth-large``).
    * - Size of the large build
      - ``make synth-large`` maps the large build to 66,479 cells, above the
        plan's estimate of 30,000 to 40,000. The signature history and the

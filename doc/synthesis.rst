@@ -119,9 +119,9 @@ makes each check harder: to the budget of every maximum delay, and subtracted
 from every minimum delay. Read with ``report_clock_latency`` from earlier runs
 of ``make pnr-large_256`` and ``make pnr-small``, the routed large build at 256
 chains has a skew of 51.6 ps at the slow corner and 36.6 ps at the fast corner,
-and the small build 30.8 ps and 24.1 ps after global route. The flow's own
-report gives 63.0 ps after global route in the large build's second run, which
-the known issues list. A clock gate sits near the root of the
+and the small build 30.8 ps and 24.1 ps after global route. The large build's
+layout of this tree has 52.2 ps and 34.6 ps (``report_clock_skew`` on the
+routed layout). A clock gate sits near the root of the
 CUT's tree and can see the edge up to the whole insertion delay before the
 leaves, so the setup of ``cut_clk_en`` takes 360 ps of insertion delay in
 place of the skew (356.3 ps at the slow corner in the large build at 256
@@ -642,15 +642,15 @@ slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
 
    * - Figure
      - Small build
-     - Large build at 256 chains, first run
+     - Large build at 256 chains
      - Small SRAM BIST build
    * - Standard cells, without fill and tap cells
      - 42,237
-     - 47,259
+     - 45,971
      - 13,413
    * - Cell area
      - 6,695.7 um\ :sup:`2`
-     - 8,318.9 um\ :sup:`2`
+     - 8,223.8 um\ :sup:`2`
      - 1,891.7 um\ :sup:`2`
    * - Die area
      - 13,426.1 um\ :sup:`2`
@@ -666,27 +666,27 @@ slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
      - 0
    * - Hold buffers added by the repair
      - 1,326 after the clock tree, none after global route
-     - 3,838 after the clock tree, 911 after global route
+     - 3,261 after the clock tree, 212 after global route
      - 830 after the clock tree, none after global route
    * - Worst setup slack, slow corner (``WC``)
      - +92.4 ps
-     - +152.4 ps
+     - +107.2 ps
      - +256.1 ps
    * - Worst setup slack, fast corner (``BC``)
      - +253.8 ps
-     - +318.2 ps
+     - +259.6 ps
      - +546.0 ps
    * - Worst hold slack, slow corner (``WC``)
      - +84.2 ps
-     - +71.6 ps
+     - +82.8 ps
      - +63.1 ps
    * - Worst hold slack, fast corner (``BC``)
      - +24.2 ps
-     - -23.7 ps (not met)
+     - +19.6 ps
      - +26.6 ps
 
-The small build and the small SRAM BIST build were laid out with the
-constraints of this tree, and every figure is met with no timing exception.
+Every build was laid out with the constraints of this tree, and every figure
+is met with no timing exception.
 The small build's worst setup path is ``cut_clk_en`` into the CUT's clock
 gates, whose setup takes the tree's insertion delay, and its worst hold path at
 ``BC`` is a ``chain_si`` output. The SRAM BIST build's worst setup path runs
@@ -701,25 +701,18 @@ that also ran the CI checks. The flow took 8,514 s, of which the detailed
 router took 84 minutes for four iterations (10,763 violations after the first)
 with a peak of 15.5 GB.
 
-The large build's column is its first run, with the earlier port model (a
-virtual clock at a fixed latency of 200 ps to 370 ps) and a 20 ps hold margin.
-Every net is routed with no router violation and setup is met at both
-corners, but hold at ``BC`` misses by 23.7 ps on output ports such as
-``prdata[31]`` and ``chan_out[3]``, whose eight hold buffers were sized against
-the fixed latency. That run stopped at the target's earlier three-hour limit in
-the flow's final report step, so that step and ``syn/pnr_report.tcl`` were run
-by hand on its result. Timed again with the constraints of this tree, on the
-same routed layout and parasitics in OpenSTA (by hand, not a make target), it
-meets setup by +73.9 ps at ``WC`` (``cut_clk_en``) and +243.8 ps at ``BC``, and
-hold by +71.6 ps at ``WC`` and +32.9 ps at ``BC``. A second run with the
-constraints of this tree reached global route: 3,261 hold buffers after the
-clock tree and 212 after global route, 95.6 ps of setup slack and the 30 ps
-hold margin on the global route's parasitics, and a clock skew of 63.0 ps
-there. Its detailed route, about an hour and 16 GB, could not run beside the
-small build's, started only after that one ended, and had not finished when
-these figures were written. The known issues list the miss. Before the
-port constraints changed, two runs of this build stopped in the clock-tree
-stage behind 6,872 hold buffers.
+The large build's column is the run of ``make pnr-large_256`` with the
+constraints of this tree, on five cores of a machine that also ran the CI
+checks and other builds. The flow took 11,183 s, of which the detailed route
+stage took 6,819 s (14,406 violations after the first iteration) with a peak
+of 15.7 GB. Every net is routed with no router violation, and setup and
+hold are met at both corners with no timing exception. Its routed clock tree,
+timed with ``report_clock_skew`` on the final layout and its parasitics, has a
+skew of 52.2 ps at ``WC`` and 34.6 ps at ``BC``, inside the 60 ps allowance.
+Its first run, with the earlier port model (a virtual clock at a fixed latency
+of 200 ps to 370 ps) and a 20 ps hold margin, missed hold at ``BC`` by 23.7 ps
+on output ports, and before the port constraints changed, two runs of this
+build stopped in the clock-tree stage behind 6,872 hold buffers.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

@@ -135,15 +135,13 @@ All figures come from the make target named beside them, on the current tree.
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 | Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 42,237 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations, 1,326 hold buffers; setup slack +92.4 ps (slow corner) and +253.8 ps (fast), hold slack +84.2 ps (slow) and +24.2 ps (fast) | the flow calls of `make pnr-small`, run by stage (outside CI) |
-| Large build at 256 chains laid out at 533 MHz in ASAP7, first run, ports against a virtual clock at a fixed latency | 47,259 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 4,749 hold buffers; setup slack +152.4 ps (slow corner) and +318.2 ps (fast), hold slack +71.6 ps (slow) and -23.7 ps (fast): hold not met at the fast corner. No layout run with the current constraints has finished (known issues) | `make pnr-large_256` (outside CI; its final report step and `syn/pnr_report.tcl` were run by hand after the target's earlier three-hour limit) |
+| Large build at 256 chains laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 45,971 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 3,473 hold buffers; setup slack +107.2 ps (slow corner) and +259.6 ps (fast), hold slack +82.8 ps (slow) and +19.6 ps (fast); routed clock skew 52.2 ps (slow) and 34.6 ps (fast) | `make pnr-large_256` (outside CI) |
 
 The small build is laid out whole. The large build, at 66,479 cells, is past
 the 40,000 cells at which a layout may run at reduced sizes, so `make pnr` takes
 it at 256 chains with its 16 channels, 64-bit PRPG, ring and MISR, 32 groups,
-history and one mask-table macro. Its one finished layout predates the current
-port constraints and misses hold at the fast corner by 23.7 ps, and a run with
-the current constraints had not finished its detailed route when this was
-written, as `doc/known_issues.rst` lists. `doc/synthesis.rst` gives the constraints,
+history and one mask-table macro, and meets every check. The large build at
+full size is synthesized and timed only. `doc/synthesis.rst` gives the constraints,
 the worst paths and the layout, and `doc/coverage.rst` the demonstration CUT and
 its fault simulation.
 
@@ -332,14 +330,14 @@ corruption nor a hang. For this release these were run and pass:
 - `make synth-mbist_soc` and `make synth-mbist_small`;
 - `make gate-test-mbist_soc`, `make gate-test-mbist_small`, `make
   gate-test-small`, `make gate-test-large_256` and `make gate-flop-compare`;
-- `make pnr-mbist_small`.
+- `make pnr-mbist_small` and `make pnr-large_256`, the large LBIST build at
+  256 chains, which now meets setup and hold at both corners with the current
+  port constraints.
 
 These were not met or not run:
 
 - the layout of the SRAM BIST SoC build (`make pnr-mbist_soc`), which was not
   run, because the large LBIST layout needs the machine alone and ran first;
-- a finished layout of the LBIST large build at 256 chains with the current
-  port constraints (known issues);
 - the streaming-scan network's coverage, layout and gate-level checks.
 
 The streaming-scan network (`rlb_ssn_top`) is in the repository with every
