@@ -13,6 +13,14 @@ Targets not yet met or measured
 
    * - Target
      - Status
+   * - Time of ``.ci/run``
+     - The requirements aim at half an hour. On a fresh clone with an empty
+       ``HOME``, ``.ci/run`` took 48.6 minutes for 751 checks, on eight cores
+       shared with a layout run on five. The SRAM BIST coverage now comes
+       from the test runs instead of a second build and run, and the LBIST
+       model is compiled once, but the streaming-scan network's lint,
+       elaboration, tests, proof and mutants were added in the same tree. No
+       run on an otherwise idle machine was timed.
    * - Size of the large build
      - ``make synth-large`` maps the large build to 66,479 cells, above the
        plan's estimate of 30,000 to 40,000. The signature history and the
