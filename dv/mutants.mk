@@ -66,7 +66,7 @@ SSN_MUTANT_DIR ?= build/ssn_mutants
 SSN_MUTANT_ENV := MUTANT_TABLE=dv/tests/cases/ssn_mutants.tsv MUTANT_UNIT_DIR=rtl/ssn \
   MUTANT_DIR=$(SSN_MUTANT_DIR)
 MUTANT_TB_top_ssn_small = $(SSN_TB_VFLAGS) $(SSN_TB_PARAMS_small) $(SSN_TB_CHECKERS) \
-  $(SSN_TB_SOURCES) $(SSN_TB_MODEL_LIB)
+  $(SSN_TB_SOURCES) $(SSN_MODEL_LIB)
 MUTANT_TB_unit_ssn_node_bw13 = $(SSN_UNIT_VFLAGS) --top-module tb_ssn_node \
   $(addprefix -G,$(SSN_NODE_GPARAMS_bw13)) -GMAX_PACKET_BITS=4096 $(abspath $(SSN_UNIT_VLT)) \
   $(SSN_NODE_SOURCES)
@@ -77,7 +77,7 @@ export MUTANT_TB_top_ssn_small MUTANT_TB_unit_ssn_node_bw13 MUTANT_TB_unit_ssn_h
 .PHONY: ssn-mutants
 
 # Check every testbench on the unchanged RTL first, then run one check per mutant
-ssn-mutants: $(SSN_TB_MODEL_LIB) $(SSN_UNIT_VLT)
+ssn-mutants: $(SSN_MODEL_LIB) $(SSN_UNIT_VLT)
 	@mkdir -p $(SSN_MUTANT_DIR) && rm -f $(SSN_MUTANT_DIR)/*.result && \
 	  date +%s > $(SSN_MUTANT_DIR)/start
 	@env $(SSN_MUTANT_ENV) $(MUTANT_RUN) testbenches | xargs -P $(MUTANT_JOBS) -I{} \

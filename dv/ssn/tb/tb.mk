@@ -13,18 +13,17 @@ VERILATOR ?= verilator
 # Start every flop of the design from a random value drawn from the test's seed
 SSN_TB_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$2
 
-# Reference model package, and its library built in the testbench's own folder
-SSN_TB_MODEL_PKG ?= dv/ssn/model/rlb_ssn_model_pkg.sv
-SSN_TB_MODEL_BUILD ?= $(SSN_TB_BUILD)/model
-SSN_TB_MODEL_LIB ?= $(abspath $(SSN_TB_MODEL_BUILD)/librlb_ssn_model.a)
+# Reference model package and library, as the model's make fragment names them
+SSN_MODEL_PKG ?= dv/ssn/model/rlb_ssn_model_pkg.sv
+SSN_MODEL_LIB ?= $(abspath build/ssn_model/librlb_ssn_model.a)
 
 # Bound checkers, once their file list exists
 SSN_TB_CHECKERS := $(if $(wildcard rtl/ssn/checkers/rlb_ssn_checkers.f), \
   -f rtl/ssn/checkers/rlb_ssn_checkers.f)
 
-SSN_TB_SOURCES := $(SSN_TB_MODEL_PKG) $(SSN_TB_DIR)/rlb_ssn_tb_if.sv \
+SSN_TB_SOURCES := $(SSN_MODEL_PKG) $(SSN_TB_DIR)/rlb_ssn_tb_if.sv \
   $(SSN_TB_DIR)/rlb_ssn_tb_pkg.sv $(SSN_TB_DIR)/tb_ssn_top.sv
-SSN_TB_DEPS := $(SSN_TB_SOURCES) $(wildcard $(SSN_TB_DIR)/*.svh) $(SSN_TB_MODEL_LIB) \
+SSN_TB_DEPS := $(SSN_TB_SOURCES) $(wildcard $(SSN_TB_DIR)/*.svh) $(SSN_MODEL_LIB) \
   $(wildcard rtl/ssn/*.sv) $(wildcard rtl/ssn/*.f) $(wildcard rtl/ssn/checkers/*)
 
 # Shipped builds
@@ -52,29 +51,17 @@ $(SSN_TB_BUILD)/rlb_ssn_%.f: ssn-tb-force
 SSN_TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_ssn_top --build-jobs 2 \
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(SSN_TB_DIR)
 
-.PHONY: ssn-top-test ssn-top-build ssn-tb-model ssn-tb-force
+.PHONY: ssn-top-test ssn-top-build ssn-tb-force
 
 ssn-top-build: $(addprefix $(SSN_TB_BUILD)/,$(addsuffix /Vtb_ssn_top,$(SSN_TB_BUILDS)))
 
-ssn-tb-model:
-	@$(MAKE) --no-print-directory -f dv/ssn/model/model.mk VERILATOR=$(VERILATOR) \
-	  SSN_MODEL_BUILD=$(SSN_TB_MODEL_BUILD) $(SSN_TB_MODEL_LIB)
-
-$(SSN_TB_MODEL_LIB): $(wildcard dv/ssn/model/*.c) $(wildcard dv/ssn/model/*.h)
-	@$(MAKE) --no-print-directory -f dv/ssn/model/model.mk VERILATOR=$(VERILATOR) \
-	  SSN_MODEL_BUILD=$(SSN_TB_MODEL_BUILD) $@
-
-# Record the coverage setting, so that a build made under the other one is rebuilt
-$(SSN_TB_BUILD)/%/coverage.txt: ssn-tb-force
-	@mkdir -p $(@D)
-	@echo "COVERAGE=$(COVERAGE)" | cmp -s - $@ || echo "COVERAGE=$(COVERAGE)" >$@
-
-$(SSN_TB_BUILD)/%/Vtb_ssn_top: $(SSN_TB_DEPS) $(SSN_TB_BUILD)/%/coverage.txt \
+# Build without coverage, which this block does not collect yet
+$(SSN_TB_BUILD)/%/Vtb_ssn_top: $(SSN_TB_DEPS) \
   $(SSN_TB_BUILD)/rlb_ssn_odd.f $(SSN_TB_BUILD)/rlb_ssn_wide.f
 	@mkdir -p $(SSN_TB_BUILD)/$*
-	timeout 900 $(VERILATOR) $(SSN_TB_VFLAGS) $(COVERAGE_VFLAGS) $(SSN_TB_PARAMS_$*) \
+	timeout 900 $(VERILATOR) $(SSN_TB_VFLAGS) $(SSN_TB_PARAMS_$*) \
 	  $(SSN_TB_CHECKERS) \
-	  $(SSN_TB_SOURCES) $(SSN_TB_MODEL_LIB) --Mdir $(SSN_TB_BUILD)/$* \
+	  $(SSN_TB_SOURCES) $(SSN_MODEL_LIB) --Mdir $(SSN_TB_BUILD)/$* \
 	  -o Vtb_ssn_top >$(SSN_TB_BUILD)/$*/build.log 2>&1 || \
 	  (tail -n 30 $(SSN_TB_BUILD)/$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: $(SSN_TB_DIR)/' $(SSN_TB_BUILD)/$*/build.log
@@ -84,15 +71,14 @@ $(SSN_TB_BUILD)/%/Vtb_ssn_top: $(SSN_TB_DEPS) $(SSN_TB_BUILD)/%/coverage.txt \
 ssn_tb_run = xargs -P $(SSN_TB_JOBS) -L 1 sh -c \
   'known=""; [ "$$3" = known ] && known=--known; \
   out=$$($(CHECK) $$known ssn-$$0-$$1-$$2 timeout $(SSN_TB_TIMEOUT) \
-  $(SSN_TB_BUILD)/$$0/Vtb_ssn_top +test=$$1 +seed=$$2 +build=$$0 $(SSN_TB_RANDOM_INIT) $(1)); \
+  $(SSN_TB_BUILD)/$$0/Vtb_ssn_top +test=$$1 +seed=$$2 +build=$$0 $(SSN_TB_RANDOM_INIT)); \
   echo "$$out"; grep -h "^TARGET" $(CHECK_LOGS)/ssn-$$0-$$1-$$2.log || true'
 
 # Build the model first, then each build in turn (each compiles on two jobs), then
 # run every line of the list
 ssn-top-test:
-	@$(MAKE) --no-print-directory ssn-tb-model
+	@$(MAKE) --no-print-directory $(SSN_MODEL_LIB)
 	@echo $(SSN_TB_BUILDS) | tr ' ' '\n' | xargs -P 1 -I{} sh -c \
 	  'out=$$($(CHECK) ssn-build-{} $(MAKE) --no-print-directory \
 	  $(SSN_TB_BUILD)/{}/Vtb_ssn_top); echo "$$out"'
-	@grep -v '^\s*\(#\|$$\)' $(SSN_TB_LIST) | $(call ssn_tb_run,\
-	  $(if $(SSN_COVERAGE_DATA),$(call coverage_file,ssn-$$0-$$1-$$2,$(SSN_COVERAGE_DATA))))
+	@grep -v '^\s*\(#\|$$\)' $(SSN_TB_LIST) | $(ssn_tb_run)
