@@ -1,7 +1,7 @@
-# Layouts of the small, the large at 256 chains and both SRAM BIST builds, outside CI
+# Layouts of the small LBIST build, the large at 256 chains and both builds of each companion block, outside CI
 
 PNR_DIR := build/pnr
-PNR_BUILDS := small large_256 mbist_small mbist_soc
+PNR_BUILDS := small large_256 mbist_small mbist_soc ssn_small ssn_soc
 PNR_VARIANT := pnr
 PNR_CORES ?= $(shell nproc)
 # Wall-clock limit of the flow in seconds: the large build at 256 chains took

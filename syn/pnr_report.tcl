@@ -93,6 +93,31 @@ foreach corner {WC BC} {
     lappend failures "hold slack $hold ps at $corner"
   }
 }
+# Measure the routed clock tree against the skew allowance of the port constraints
+set allowance ""
+set sdc_channel [open $::env(SDC_FILE) r]
+regexp -line {^set tree_skew ([0-9.]+)} [read $sdc_channel] -> allowance
+close $sdc_channel
+if { $allowance == "" } {
+  puts $out "clock_skew_allowance_ps missing"
+  lappend failures "no tree_skew allowance in $::env(SDC_FILE)"
+} else {
+  puts $out "clock_skew_allowance_ps $allowance"
+}
+foreach corner {WC BC} {
+  sta::redirect_string_begin
+  report_clock_skew -corner $corner -digits 1
+  set text [sta::redirect_string_end]
+  if { ![regexp -line {^\s*(-?[0-9.]+) setup skew} $text -> skew] } {
+    puts $out "clock_skew_${corner}_ps missing"
+    lappend failures "no clock skew at $corner"
+    continue
+  }
+  puts $out "clock_skew_${corner}_ps $skew"
+  if { $allowance != "" && $skew > $allowance } {
+    lappend failures "clock skew $skew ps at $corner above the allowance of $allowance ps"
+  }
+}
 close $out
 
 # Keep the worst paths for reading
