@@ -569,34 +569,36 @@ layout run.
      - SoC build
      - Small build
    * - Standard cells
-     - 32,632
-     - 12,304
+     - 32,559
+     - 12,389
    * - Flops
      - 4,961
      - 2,023
    * - Worst setup slack, slow corner
      - +546.8 ps
-     - +546.8 ps
+     - +559.1 ps
    * - Worst setup slack between flops, slow corner
-     - +736.6 ps
-     - +704.2 ps
+     - +723.8 ps
+     - +810.6 ps
    * - Worst hold slack between flops, fast corner
      - +36.7 ps
      - +36.7 ps
 
-The worst paths of both builds run from a host's ``shift_en`` flop to its port.
-Between flops, the worst path of the SoC build runs from the controller's busy
-flag into the position registers of host 2's node, which preset position 0 when
-a session is armed (depth 25), and that of the small build is the start check's
-product of ``CAPTURE_PACKETS`` and ``PACKET_BITS`` (depth 24). The other
-paths among the ten worst of both builds start at the controller's start
-strobe or check step and end in the hosts' registers that a session start
-presets. None starts in a node's word or position registers, so the funnel, the
-out-bit insertion and the position wrap are not the limit. Per unit, the SoC
+The worst path of the SoC build runs from a host's ``shift_en`` flop to its
+port, and that of the small build from a host's ``scan_en`` flop. Between
+flops, the worst path of both builds ends in the position registers of host 1's
+node, which preset position 0 when a session is armed. It starts at the
+controller's busy flag in the SoC build (depth 21) and at its check step in the
+small build (depth 23). The other paths among the ten worst of both builds
+start in the controller or the register file and end in the hosts' registers
+that a session start presets or in the start check. Two of the small build's
+run instead from a node's session register or a scan unit's shift count into
+the scan unit's record of the first failing pattern (depth 19). None starts in a node's word or position registers, so the funnel, the out-bit
+insertion and the position wrap are not the limit. Per unit, the SoC
 build's flops are 876, 812, 692 and 630 in the four nodes, 316, 316, 255 and
 208 in the scan units, 446 in the register file, 308 in the controller and 34
-in the input stage and in each repeater stage. Synthesis took 300 s and timing
-47 s for the SoC build, and 152 s and 21 s for the small build. The block has
+in the input stage and in each repeater stage. Synthesis took 340 s and timing
+38 s for the SoC build, and 178 s and 31 s for the small build. The block has
 not been laid out.
 
 Layout
@@ -717,23 +719,28 @@ build stopped in the clock-tree stage behind 6,872 hold buffers.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make gate-test`` runs two checks on each of four netlists: the small build's
+``make gate-test`` runs two checks on each of six netlists: the small build's
 from ``make synth-small``, the large build's at 256 chains from ``make
-synth-large_256``, and the SRAM BIST small and SoC builds' from ``make
-synth-mbist_small`` and ``make synth-mbist_soc``. ``make gate-test-<build>``
-runs the two checks of one netlist. The netlists are read from
-``build/syn/results/asap7/`` with the platform's Verilog models of the RVT
-cells and, for the large build, the behavioural model of its mask-table macro.
-The target is not part of ``make ci``, and it stops with a message when a
-netlist is missing or when the RTL or the flow configuration is newer than it.
-The netlist's top is renamed, and ``dv/gate/rlb_top_gate.sv`` or
-``dv/gate/rlb_mbist_top_gate.sv`` takes the RTL top's name with the build's
+synth-large_256``, the SRAM BIST small and SoC builds' from ``make
+synth-mbist_small`` and ``make synth-mbist_soc``, and the streaming-scan
+network's small and SoC builds' from ``make synth-ssn_small`` and ``make
+synth-ssn_soc``. ``make gate-test-<build>`` runs the two checks of one netlist.
+The netlists are read from ``build/syn/results/asap7/`` with the platform's
+Verilog models of the RVT cells and, for the large build, the behavioural model
+of its mask-table macro. The target is not part of ``make ci``, and it stops
+with a message when a netlist is missing or when the RTL or the flow
+configuration changed after the netlist's synthesis started. The flow writes
+``clock_period.txt`` into the results folder before it reads the RTL, and the
+check dates the netlist by that file, because an RTL file saved while
+synthesis runs is older than the netlist but is not in it. The netlist's top
+is renamed, and ``dv/gate/rlb_top_gate.sv``, ``dv/gate/rlb_mbist_top_gate.sv``
+or ``dv/gate/rlb_ssn_top_gate.sv`` takes the RTL top's name with the build's
 parameters, so the block's own top-level testbench runs on the netlist as it
 is. The bound checkers are left out, because the units they bind to are
 flattened away, and every check of a test is made at the ports. The cell
 models have zero delay.
 
-Every flop of the four netlists is a ``DFFHQx4`` cell, which the platform
+Every flop of the six netlists is a ``DFFHQx4`` cell, which the platform
 models with a sequential UDP. Verilator 5.052 evaluates that UDP out of order,
 and in the small SRAM BIST netlist a three-flop pipeline lost a stage. Every
 Verilator run therefore replaces the platform's sequential cells with the flop
@@ -752,6 +759,26 @@ stimulus is a repair session on a memory model with one bit stuck at 1 and
 another stuck at 0 in a different row, a go/no-go session with the repair
 applied and started by ``sm_start``, an abort and a reset in mid-session, and
 register reads after each.
+
+The streaming-scan builds run the top-level testbench of ``dv/ssn/tb`` with
+the reference model library of ``dv/ssn/model``. ``make gate-sim-ssn_small``
+and ``make gate-sim-ssn_soc`` run each test of ``GATE_SSN_TESTS`` with seed
+``GATE_SEED``. ``compare_basic`` and ``mixed_modes`` run whole sessions in
+compare mode and with unload and compare hosts side by side. ``abort_phases``
+aborts a session in its first load, in a capture window, in the final unload
+and in the trailer, and runs each next session to its end. ``reset_mid`` pulls
+``rst_n`` low in mid-stream, reads ``ID`` in the first cycle after the reset and
+runs a new session. ``make gate-reset-x-ssn_small`` and ``make
+gate-reset-x-ssn_soc`` run ``dv/gate/tb_ssn_gate_reset.sv`` in Icarus Verilog.
+It holds ``rst_n`` low for four cycles with ``ssn_in_valid`` high and with
+``ssn_in_data``, ``chan_out`` and the idle APB fields at X, and checks from the
+first cycle after the reset takes effect that every control output is 0 or 1
+and at its reset value. It then reads ``STATUS`` in the first cycle after the
+reset, checks 64 idle cycles, reads every register of the build, expects a
+read of the first host register beyond the build to be refused, writes
+``IRQ_ENABLE``, and sends 4 · ``NETWORK_LATENCY`` cycles of random words with
+gaps, each of which must leave ``ssn_out`` unchanged ``NETWORK_LATENCY``
+cycles later.
 
 The table gives the last run of each target on the netlists whose synthesis
 figures are given above. The times are wall-clock times on a machine shared
@@ -818,23 +845,52 @@ with a layout run and other builds.
        session ends ``REPAIRED`` with spare row 0 on row 9 and spare IO 0 on
        bit 17, and the go/no-go session that follows passes.
      - ``make gate-flop-compare``, 67 s (platform) and 42 s (plain)
+   * - Streaming-scan top-level tests ``compare_basic``, ``mixed_modes``,
+       ``abort_phases`` and ``reset_mid`` (``GATE_SSN_TESTS``), seed 1, in
+       Verilator, every flop starting from a random value, every output word,
+       the core side and the results against the reference model
+     - plain
+     - all four pass on both netlists. They run 3, 3, 8 and 4 sessions, of
+       867, 837, 2,387 and 1,108 cycles on the small netlist and of 1,380,
+       1,287, 3,517 and 1,611 cycles on the SoC netlist.
+     - ``make gate-test-ssn_small``, 213 s to build and under 1 s per test;
+       ``make gate-test-ssn_soc``, 246 s to build and under 1 s per test
+   * - Streaming-scan reset from X in Icarus Verilog: ``rst_n`` low for four
+       cycles with ``ssn_in_valid`` high, ``ssn_in_data``, ``chan_out`` and
+       the idle APB fields at X
+     - platform UDP
+     - ``ssn_out_valid``, ``scan_en``, ``shift_en``, ``capture_en``,
+       ``ssn_active``, ``done``, ``pass``, ``fail``, ``irq``, ``pready``,
+       ``pslverr`` and ``chan_in`` are 0 or 1 and at their reset values in
+       every checked cycle from the first after the reset takes effect. Every
+       register reads its reset value, the read beyond the build is refused,
+       and every word sent through the idle network leaves unchanged after
+       ``NETWORK_LATENCY`` cycles (26 words on the small netlist, 52 on the
+       SoC netlist). Before the first edge, 22 control output bits of the small
+       netlist and 64 of the SoC netlist are X. The other 20 ``chan_in`` bits
+       of the SoC netlist, above the lanes of hosts 2 and 3, are tied to 0.
+     - ``make gate-test-ssn_small``, 7 s; ``make gate-test-ssn_soc``, 18 s
 
 The tests ``golden`` (seed 1) and ``lbist_random`` (seed 2) also passed on a
 small-build netlist of an earlier version of the RTL, run with
 ``make gate-sim-small GATE_TEST=golden GATE_SEED=1`` and
 ``make gate-sim-small GATE_SEED=2`` while Verilator still used the platform's
-flop model. With the APB idle after reset, ``prdata`` is zero. ``chain_si``
+flop model. The four streaming-scan tests also pass with seed 2 on both
+netlists (``make gate-sim-ssn_small GATE_SEED=2`` and ``make gate-sim-ssn_soc
+GATE_SEED=2``). With the APB idle after reset, ``prdata`` is zero. ``chain_si``
 stays X, because its flops have no reset and load only in a shift pulse. The
 interface specification defines ``chain_si`` only in shift-pulse cycles. The
 SRAM BIST log entries have no reset either and stay X in the reset check while
-the head of the empty log reads zero. Neither simulator checks the cell
-models' timing. Icarus Verilog warns that it does not support ``ifnone`` with
-an edge-sensitive path, three times in the model of ``DFFASRHQNx1``, which the
-netlists do not use.
+the head of the empty log reads zero. The streaming-scan bus data flops have no
+reset, so ``ssn_out_data`` stays X while ``ssn_out_valid`` is low after reset.
+The interface specification defines it only while ``ssn_out_valid`` is high.
+Neither simulator checks the cell models' timing. Icarus Verilog warns that it
+does not support ``ifnone`` with an edge-sensitive path, three times in the
+model of ``DFFASRHQNx1``, which the netlists do not use.
 
-To show that the checks can fail, two deliberate test bugs were applied by hand
-to copies of the netlist under ``build/`` and run with the same testbenches.
-They are not part of ``make gate-test``.
+To show that the checks can fail, four deliberate test bugs were applied by
+hand to copies of the netlists under ``build/`` and run with the same
+testbenches. They are not part of ``make gate-test``.
 
 .. list-table::
    :header-rows: 1
@@ -847,3 +903,10 @@ They are not part of ``make gate-test``.
        2,850, ``SIG_LO`` ``0xd76f3b12`` for ``0x338d59fb``)
    * - Flop of ``scan_en[3]`` fed from its own output, so reset cannot clear it
      - the reset check fails with ``scan_en[3]`` at X in every checked cycle
+   * - Streaming-scan small netlist, data input of the flop of
+       ``ssn_out_data[3]`` inverted
+     - ``compare_basic`` seed 1 fails at the first word out of the network
+       (cycle 15, ``0x7674`` for ``0x767c``)
+   * - Streaming-scan small netlist, flop of ``scan_en[1]`` fed from its own
+       output
+     - the reset check fails with ``scan_en[1]`` at X in every checked cycle

@@ -1,10 +1,11 @@
-# Gate-level checks of the LBIST and SRAM BIST netlists, outside CI
+# Gate-level checks of the LBIST, SRAM BIST and streaming-scan netlists, outside CI
 
 GATE_DIR := dv/gate
 GATE_BUILD := build/gate
 GATE_LBIST_BUILDS := small large_256
 GATE_MBIST_BUILDS := mbist_small mbist_soc
-GATE_BUILDS := $(GATE_LBIST_BUILDS) $(GATE_MBIST_BUILDS)
+GATE_SSN_BUILDS := ssn_small ssn_soc
+GATE_BUILDS := $(GATE_LBIST_BUILDS) $(GATE_MBIST_BUILDS) $(GATE_SSN_BUILDS)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_TEST ?= lbist_random
@@ -21,8 +22,13 @@ GATE_VERILATOR_CELLS := $(foreach cell,$(GATE_CELLS),$(if $(findstring _SEQ_,$(c
 
 # Netlist, top module, RTL, testbench parameters and wrapper define of each build
 gate_netlist = $(SYN_DIR)/results/asap7/rlb_$(1)/$(SYN_VARIANT)/1_2_yosys.v
-gate_top = $(if $(filter mbist_%,$(1)),rlb_mbist_top,rlb_top)
-gate_rtl = $(if $(filter mbist_%,$(1)),rtl/mbist/*.sv rtl/mbist/*.f,rtl/*.sv rtl/*.svh rtl/*.f)
+# Date a netlist by the clock-period file, which the flow writes before it reads
+# the RTL, because an RTL file saved while synthesis runs is older than the
+# netlist but not in it.
+gate_synth_start = $(SYN_DIR)/results/asap7/rlb_$(1)/$(SYN_VARIANT)/clock_period.txt
+gate_top = $(if $(filter mbist_%,$(1)),rlb_mbist_top,$(if $(filter ssn_%,$(1)),rlb_ssn_top,rlb_top))
+gate_rtl = $(if $(filter mbist_%,$(1)),rtl/mbist/*.sv rtl/mbist/*.f,$(if $(filter ssn_%,$(1)), \
+  rtl/ssn/*.sv rtl/ssn/*.f,rtl/*.sv rtl/*.svh rtl/*.f))
 GATE_PARAMS_small := $(filter -G%,$(file < rtl/rlb_small.f))
 GATE_PARAMS_large_256 := $(filter -G%,$(file < rtl/rlb_large.f)) -GNUM_CHAINS=256
 GATE_DEFINES_large_256 := -DRLB_GATE_LARGE_256
@@ -50,8 +56,12 @@ $(addprefix gate-netlist-,$(GATE_BUILDS)): gate-netlist-%:
 	@if [ "$(words $(GATE_CELLS))" -lt 6 ]; then \
 	  echo "[gate] FAIL no ASAP7 RVT cell models in $(GATE_CELL_DIR)"; exit 1; \
 	fi
-	@if [ -n "$$(find $(call gate_rtl,$*) syn/config.mk -newer $(call gate_netlist,$*))" ]; then \
-	  echo "[gate] FAIL $(call gate_netlist,$*) is older than the RTL, run make synth-$* again"; exit 1; \
+	@if [ ! -f $(call gate_synth_start,$*) ]; then \
+	  echo "[gate] FAIL no $(call gate_synth_start,$*) to date the netlist, run make synth-$* again"; \
+	  exit 1; \
+	fi
+	@if [ -n "$$(find $(call gate_rtl,$*) syn/config.mk -newer $(call gate_synth_start,$*))" ]; then \
+	  echo "[gate] FAIL the RTL changed after make synth-$* started, run it again"; exit 1; \
 	fi
 	@mkdir -p $(GATE_BUILD)/$*
 	@sed 's/^module $(call gate_top,$*)(/module $(subst _top,_gate_netlist,$(call gate_top,$*))(/' \
@@ -161,6 +171,73 @@ $(addprefix gate-reset-x-,$(GATE_MBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
 	  $(GATE_DIR)/tb_mbist_gate_reset.sv $(GATE_DIR)/rlb_mbist_top_gate.sv \
 	  $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
 	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
+	  >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
+	seconds=$$(($$(date +%s) - start)); \
+	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
+	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \
+	  echo "[gate] PASS $* reset from X in $$seconds s"; \
+	else \
+	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
+	fi
+
+# Streaming-scan netlists under the top-level testbench
+# As in the SRAM BIST builds, the bound checkers are left out, and the
+# testbench's own checks and the reference model decide every run.
+# RLB_GATE_SSN_SOC selects the SoC build in the wrapper and the reset
+# testbench, and the small build is the default.
+GATE_SSN_TESTS ?= compare_basic mixed_modes abort_phases reset_mid
+GATE_PARAMS_ssn_small := $(filter -G%,$(file < rtl/ssn/rlb_ssn_small.f))
+GATE_PARAMS_ssn_soc := $(filter -G%,$(file < rtl/ssn/rlb_ssn_soc.f))
+GATE_DEFINES_ssn_soc := -DRLB_GATE_SSN_SOC
+GATE_SSN_VFLAGS := --binary --timing --assert --top-module tb_ssn_top --build-jobs 2 -Wno-fatal \
+  -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique \
+  +incdir+$(SSN_TB_DIR)
+
+GATE_SSN_TB_DEPS := rtl/ssn/rlb_ssn_pkg.sv $(SSN_TB_SOURCES) $(wildcard $(SSN_TB_DIR)/*.svh) \
+  $(SSN_MODEL_LIB)
+
+$(GATE_BUILD)/ssn_%/tb/Vtb_ssn_top: $(GATE_BUILD)/ssn_%/rlb_gate_netlist.v \
+  $(GATE_DIR)/rlb_ssn_top_gate.sv $(GATE_DIR)/rlb_gate_dff.sv $(GATE_SSN_TB_DEPS)
+	@mkdir -p $(@D)
+	@echo "[gate] building the ssn_$* testbench on the netlist, log in $(@D)/build.log"
+	@start=$$(date +%s); \
+	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_SSN_VFLAGS) $(GATE_PARAMS_ssn_$*) \
+	  $(GATE_DEFINES_ssn_$*) rtl/ssn/rlb_ssn_pkg.sv $(SSN_TB_SOURCES) \
+	  $(GATE_DIR)/rlb_ssn_top_gate.sv $(GATE_BUILD)/ssn_$*/rlb_gate_netlist.v \
+	  $(GATE_VERILATOR_CELLS) $(SSN_MODEL_LIB) \
+	  --Mdir $(@D) -o Vtb_ssn_top >$(@D)/build.log 2>&1 || \
+	  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the ssn_$* testbench"; exit 1; }; \
+	echo "[gate] ssn_$* testbench built in $$(($$(date +%s) - start)) s"
+
+# Run each listed top-level test on the netlist from random flop values
+$(addprefix gate-sim-,$(GATE_SSN_BUILDS)): gate-sim-%: gate-netlist-%
+	@$(MAKE) --no-print-directory $(SSN_MODEL_LIB) $(GATE_BUILD)/$*/tb/Vtb_ssn_top
+	@failed=0; \
+	for test in $(GATE_SSN_TESTS); do \
+	  log=$(GATE_BUILD)/$*/$${test}_$(GATE_SEED).log; \
+	  echo "[gate] $* $$test seed $(GATE_SEED) on the netlist, log in $$log"; \
+	  start=$$(date +%s); \
+	  timeout $(GATE_TIMEOUT) $(GATE_BUILD)/$*/tb/Vtb_ssn_top +verilator+rand+reset+2 \
+	    +verilator+seed+$(GATE_SEED) +test=$$test +seed=$(GATE_SEED) \
+	    +build=$(patsubst ssn_%,%,$*) >$$log 2>&1; \
+	  seconds=$$(($$(date +%s) - start)); \
+	  grep -h "^TEST" $$log; \
+	  if grep -q "^TEST PASSED" $$log; then \
+	    echo "[gate] PASS $* $$test in $$seconds s"; \
+	  else \
+	    tail -n 15 $$log; echo "[gate] FAIL $* $$test in $$seconds s"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# Leave reset from X in Icarus, then read the registers and pass words at idle
+$(addprefix gate-reset-x-,$(GATE_SSN_BUILDS)): gate-reset-x-%: gate-netlist-%
+	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
+	@start=$$(date +%s); \
+	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/tb_ssn_gate_reset.vvp \
+	  $(GATE_DIR)/tb_ssn_gate_reset.sv $(GATE_DIR)/rlb_ssn_top_gate.sv \
+	  $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
+	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_ssn_gate_reset.vvp \
 	  >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
 	seconds=$$(($$(date +%s) - start)); \
 	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
