@@ -12,8 +12,9 @@ if [ "${1:-}" = "--known" ]; then
 fi
 name=$1
 shift
-mkdir -p build/logs
-log=build/logs/$name.log
+logs=${CHECK_LOGS:-build/logs}
+mkdir -p "$logs"
+log=$logs/$name.log
 echo "[check] $name"
 start=$(date +%s)
 if "$@" >"$log" 2>&1; then

@@ -37,9 +37,9 @@ COVERAGE_EXPECTED = $(addprefix unit-,$(subst /,-,$(filter-out $(UNIT_KNOWN),$(C
 
 # Blocks measured apart from the LBIST units, each by its own <block>-coverage target. A
 # block's make file can add its name before or after this file is read.
-COVERAGE_BLOCKS += mbist
+COVERAGE_BLOCKS += mbist ssn
 
-.PHONY: coverage mbist-coverage
+.PHONY: coverage mbist-coverage ssn-coverage
 
 # Merge the LBIST data of the last make test, report per unit and check the figures, then
 # check every other block's data the same way. No test runs here.
@@ -70,3 +70,23 @@ mbist-coverage:
 	  --units "$(addprefix mbist_,$(MBIST_COVERAGE_UNITS))")
 	@sed -n '/^unit /,/^excluded/p; /^unhit/p' build/logs/mbist-coverage.log | sed 's/^/  /'
 	@sed 's/^/    /' $(MBIST_COVERAGE_BUILD)/unhit.txt 2>/dev/null || true
+
+# Streaming-scan network, from the runs of its top-level testbench in make test, every
+# build of SSN_TB_BUILDS
+SSN_COVERAGE_BUILD ?= $(COVERAGE_BUILD)/ssn
+SSN_COVERAGE_DATA := $(SSN_COVERAGE_BUILD)/data
+SSN_COVERAGE_EXCLUSIONS := $(COVERAGE_DIR)/ssn_exclusions.tsv
+SSN_COVERAGE_UNITS := regfile ctrl node scan hop
+SSN_COVERAGE_EXPECTED = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 != "known" \
+  {print "ssn-" $$1 "-" $$2 "-" $$3}' $(SSN_TB_LIST))
+
+ssn-coverage:
+	@mkdir -p $(SSN_COVERAGE_BUILD) && rm -f $(SSN_COVERAGE_BUILD)/report.txt \
+	  $(SSN_COVERAGE_BUILD)/unhit.txt
+	@echo $(SSN_COVERAGE_EXPECTED) | tr ' ' '\n' >$(SSN_COVERAGE_BUILD)/expected.txt
+	@$(call coverage_check,ssn-coverage,$(SSN_COVERAGE_DATA),$(SSN_COVERAGE_BUILD),\
+	  $(SSN_COVERAGE_EXCLUSIONS),--covers rtl/ssn/checkers --rtl rtl/ssn \
+	  --units "$(addprefix ssn_,$(SSN_COVERAGE_UNITS))")
+	@sed -n '/^unit /,/^excluded/p; /^cover points/p; /^unhit/p' \
+	  $(or $(CHECK_LOGS),build/logs)/ssn-coverage.log | sed 's/^/  /'
+	@sed 's/^/    /' $(SSN_COVERAGE_BUILD)/unhit.txt 2>/dev/null || true

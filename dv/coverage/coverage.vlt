@@ -6,3 +6,4 @@
 coverage_off -file "*dv/*"
 coverage_off -file "*rtl/checkers/*"
 coverage_off -file "*rtl/mbist/checkers/*"
+coverage_off -file "*rtl/ssn/checkers/*"

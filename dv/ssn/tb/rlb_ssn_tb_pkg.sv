@@ -65,6 +65,7 @@ package rlb_ssn_tb_pkg;
     bit [31:0] expect_data;
     bit expect_slverr;
     bit lost;
+    bit stray;
   endclass
 
   // One host's view of a session: its slice, the shifts it owes and what it saw
@@ -149,6 +150,7 @@ package rlb_ssn_tb_pkg;
     apb_txn apb_current;
     int apb_state;
     int apb_max_idle = 3;
+    int stray_percent;
 
     // Planned resets by cycle
     bit reset_at[longint];
@@ -492,11 +494,32 @@ package rlb_ssn_tb_pkg;
             error($sformatf("pready high in the first access cycle of 0x%03h", apb_current.addr));
           end
           decide(apb_current, c);
+
+          // Now and then break the protocol with a setup of another access in the
+          // decision cycle, which the slave ignores
+          if (stray_percent > 0 && int'($urandom_range(99)) < stray_percent) begin
+            apb_current.stray = 1;
+            vif.penable = 0;
+            vif.paddr = 16'($urandom);
+            vif.pwrite = 1'($urandom);
+            vif.pwdata = $urandom;
+            vif.pstrb = 4'($urandom);
+            if (verbose) begin
+              note($sformatf("stray setup of %s 0x%03h in the decision cycle of 0x%03h",
+                             vif.pwrite ? "write" : "read", vif.paddr, apb_current.addr));
+            end
+          end
           apb_state = APB_ACCESS;
         end
         default: begin
           apb_txn t = apb_current;
           vif.penable = 1;
+          if (t.stray) begin
+            vif.paddr = t.addr;
+            vif.pwrite = t.write;
+            vif.pwdata = t.data;
+            vif.pstrb = t.strb;
+          end
           if (vif.pready !== 1'b1) error($sformatf("pready low in the completion cycle of 0x%03h", t.addr));
           t.rdata = vif.prdata;
           t.slverr = vif.pslverr;
@@ -1034,6 +1057,14 @@ package rlb_ssn_tb_pkg;
         apb_current.lost = 1;
         apb_state = APB_IDLE;
       end
+
+      // Drop placed transfers whose setup cycle the reset takes, as a master held in reset would
+      while (apb_queue.size() > 0 && apb_queue[0].at_cycle >= 0 && apb_queue[0].at_cycle - 1 <= c) begin
+        apb_queue[0].complete = 1;
+        apb_queue[0].lost = 1;
+        void'(apb_queue.pop_front());
+      end
+
       // Words in flight or on ssn_in at the reset never leave
       for (longint i = c - latency + 1; i <= c; i++) begin
         in_valid_at[i] = 0;
@@ -1193,7 +1224,10 @@ package rlb_ssn_tb_pkg;
     // Build the stream of a session with the staged configuration. Compare slices come
     // from the model's stream, whose expected bits are the good-machine samples of its
     // own cores. Every other bit is the testbench's own random draw.
-    function session_rec make_stream(int seed, int mask_mode, valid_e valid_mode);
+    // With expect_host set, the expected bits come from that host's core alone, because
+    // compare hosts of other core shapes on one slice would each write their own.
+    function session_rec make_stream(int seed, int mask_mode, valid_e valid_mode,
+                                     int expect_host = -1);
       session_rec s = new();
       longint bits;
       longint words;
@@ -1207,7 +1241,13 @@ package rlb_ssn_tb_pkg;
       mdl_config();
       if (check_config(s) != 0) return s;
       s.stream = new[bits];
+      if (expect_host >= 0) begin
+        for (int h = 0; h < build.num_hosts; h++) begin
+          if (h != expect_host && s.host[h].mode == MODE_COMPARE) ssm_set_host(h, MODE_OFF, 0, 1, 1);
+        end
+      end
       words = ssm_stream_make(seed, mask_mode);
+      mdl_config();
       mdl_check_errors();
       if (words != s.total_words || ssm_total_packets() != s.total_packets) begin
         fail($sformatf("model stream of %0d words and %0d packets, testbench %0d and %0d (model CFG_ERROR 0x%03h)",

@@ -80,6 +80,20 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
       "requests_meet": test_requests_meet();
       "random": test_random(6);
       "random_long": test_random(40);
+      "reset_phases": test_reset_phases();
+      "abort_meet": test_abort_meet();
+      "irq_meet": test_irq_meet();
+      "busy_edges": test_busy_edges();
+      "back_to_back": test_back_to_back();
+      "field_extremes": test_field_extremes();
+      "broadcast_lanes": test_broadcast_lanes();
+      "soak": test_soak(150);
+      "soak_long": test_soak(500);
+      "cfg_fields": test_cfg_fields(200);
+      "apb_stray": test_apb_stray();
+      "cover_abort_drain": test_cover_abort_drain();
+      "cover_reset_drain": test_cover_reset_drain();
+      "cover_setup_in_access": test_cover_setup_in_access();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -187,8 +201,9 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
     longint limit = vif.cycle + 4000000;
     while (1) begin
       if (sess != null && sess.cut_at < 0) begin
-        if (sess.refused && vif.cycle > sess.k + 1) break;
-        if (sess.q >= 0 && vif.cycle > sess.q + 2 + latency) break;
+        if (sess.q >= 0) begin
+          if (vif.cycle > sess.q + 2 + latency) break;
+        end else if (sess.refused && vif.cycle > sess.k + 1) break;
         if (sess.e >= 0 && vif.cycle > sess.e + latency + 1 && sess.words_sent == sess.total_words) break;
       end else if (sess == null || sess.cut_at >= 0) break;
       if (vif.cycle > limit) fail("session did not end");
@@ -1499,4 +1514,1045 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
     end
     read_all();
   endtask
+
+  // Requests placed at exact cycles
+
+  // Request-relative cycles of the last full-rate reference session
+  longint ref_k;
+  longint ref_a;
+  longint ref_e;
+  longint ref_points[$];
+
+  task wait_apb_idle();
+    while (apb_queue.size() > 0 || apb_state != APB_IDLE) wait_cycles(1);
+  endtask
+
+  task wait_txn(apb_txn t);
+    while (!t.complete) wait_cycles(1);
+  endtask
+
+  function apb_txn post_ctrl(bit start_bit, bit abort_bit, longint at_cycle);
+    return post(REG_CTRL, 1, (32'(start_bit) << CTRL_START) | (32'(abort_bit) << CTRL_ABORT),
+                at_cycle);
+  endfunction
+
+  // Keep a cycle and its two neighbours
+  function void add_point(longint at);
+    for (longint d = -1; d <= 1; d++) begin
+      bit seen = 0;
+      foreach (ref_points[i]) if (ref_points[i] == at + d) seen = 1;
+      if (!seen) ref_points.push_back(at + d);
+    end
+  endfunction
+
+  // Run the staged session at full rate and keep the cycles, relative to R, around the
+  // start, the check, ssn_active, word 0, each host's first shift, first capture window,
+  // final unload and trailer, and the end. Full rate makes every later run of the same
+  // configuration keep this timeline. Only the two lowest and the two highest active
+  // hosts add their cycles, to bound the run time of the largest builds.
+  task reference_run();
+    session_rec s;
+    int ranked[$];
+    valid_mode = VALID_FULL;
+    session(-1, 0);
+    s = sess;
+    if (s.refused || s.e < 0 || s.q >= 0) fail("reference session did not run to its end");
+    ref_k = s.k - s.r;
+    ref_a = s.a - s.r;
+    ref_e = s.e - s.r;
+    ref_points.delete();
+    add_point(0);
+    add_point(2);
+    add_point(ref_k);
+    add_point(ref_a);
+    add_point(s.first_word_cycle - s.r);
+    add_point(ref_e);
+    add_point(ref_e + latency / 2);
+    for (int h = 0; h < build.num_hosts; h++) if (active(s, h)) ranked.push_back(h);
+    foreach (ranked[i]) begin
+      int h = ranked[i];
+      host_track t = s.host[h];
+      longint first = -1;
+      longint last_load = -1;
+      longint unload = -1;
+      longint capture = -1;
+      if (i >= 2 && i < ranked.size() - 2) continue;
+      foreach (t.shift_at[c]) begin
+        if (first < 0 || c < first) first = c;
+        if (t.shift_at[c] == s.shift_length - 1) last_load = c;
+        if (t.shift_at[c] == longint'(s.patterns) * s.shift_length) unload = c;
+      end
+      foreach (t.capture_at[c]) if (capture < 0 || c < capture) capture = c;
+      add_point(first - s.r);
+      add_point(last_load - s.r);
+      add_point(capture - s.r);
+      add_point(last_load + 2 + s.settle + s.pulses - s.r);
+      add_point(unload - s.r);
+      add_point(t.finish_at - 4 - s.r);
+      add_point(t.finish_at - s.r);
+    end
+    ref_points.sort();
+    note($sformatf("reference session: K = R + %0d, A = R + %0d, E = R + %0d, %0d cycles to place requests at",
+                   ref_k, ref_a, ref_e, ref_points.size()));
+  endtask
+
+  // Every active host apart, with room for a compare slice each, and a compare host
+  function setup_t meet_setup();
+    setup_t u = empty_setup();
+    for (int h = 0; h < build.num_hosts; h++) begin
+      random_host(u, h, MODE_COMPARE);
+      if (u.in_bits[h] > 4) u.in_bits[h] = 4;
+      if (u.out_bits[h] > 4) u.out_bits[h] = 4;
+    end
+    u.packet_bits = 0;
+    place(u, 2);
+    for (int h = 0; h < build.num_hosts; h++) if (h % 2 == 1) u.mode[h] = MODE_UNLOAD;
+    u.shift_length = 3;
+    u.patterns = 2;
+    u.settle = 2;
+    u.pulses = 2;
+    u.capture_packets = min_capture_packets(u);
+    return u;
+  endfunction
+
+  // First access in the first cycle after a reset, its setup in that cycle
+  function apb_txn first_access(int index, longint decision);
+    case (index % 6)
+      0: return post(REG_STATUS, 0, 0, decision);
+      1: return post(REG_PACKET_BITS, 1, 32'($urandom_range(300)), decision);
+      2: return post_ctrl(1, 0, decision);
+      3: return post(REG_IRQ_STATUS, 1, 32'h1F, decision);
+      4: return post(REG_IRQ_ENABLE, 1, $urandom, decision);
+      default: return post(REG_ID, 0, 0, decision);
+    endcase
+  endfunction
+
+  // Reset at every cycle that the reference marks, one to three cycles long, with an
+  // access and a bus word in the first cycle after it, then a full session
+  task test_reset_phases();
+    setup_t u = meet_setup();
+    int runs = 0;
+    mask_mode = 1;
+    size_cores(u.shift_length, 1);
+    configure(u);
+    reference_run();
+    foreach (ref_points[i]) begin
+      longint offset = ref_points[i];
+      reset_run(u, offset, 1 + i % 3, i, -1);
+      runs++;
+    end
+
+    // Reset in the decision and completion cycles of an abort, in the first, middle and
+    // last cycle of its drain, and just after
+    begin
+      longint drain_points[6] = '{0, 1, 2, 2 + latency / 2, 1 + latency, 2 + latency};
+      foreach (drain_points[i]) begin
+        reset_run(u, ref_a + 1 + drain_points[i], 1 + i % 2, i + 2, ref_a + 1);
+        runs++;
+      end
+    end
+    note($sformatf("%0d resets placed", runs));
+  endtask
+
+  // One session started at a planned R, cut by rst_n at R + offset, after an abort at
+  // R + abort_offset when that is not negative
+  task reset_run(setup_t u, longint offset, int length, int index, longint abort_offset);
+    longint r;
+    longint cut;
+    apb_txn go;
+    apb_txn stop;
+    apb_txn first;
+    wait_apb_idle();
+    r = vif.cycle + 4;
+    cut = r + offset;
+    next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+    go = post_ctrl(1, 0, r);
+    if (abort_offset >= 0) stop = post_ctrl(0, 1, r + abort_offset);
+    note($sformatf("rst_n low for %0d cycles from R %s %0d%s, first access in cycle %0d", length,
+                   (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset,
+                   (abort_offset >= 0) ? $sformatf(", abort at R + %0d", abort_offset) : "",
+                   cut + length + 1));
+    reset_pulse(cut, length);
+    force_valid_at[cut+length] = 1;
+    first = first_access(index, cut + length + 1);
+    wait_txn(first);
+    if (first.lost) error("the access in the first cycle after reset was lost");
+    wait_session();
+
+    // Every register is back at reset, so configure again and run to the end
+    write(REG_IRQ_ENABLE, $urandom);
+    size_cores(u.shift_length, 1);
+    configure(u);
+    valid_mode = valid_e'($urandom_range(3));
+    session(-1, index % 4 == 0);
+  endtask
+
+  // Abort at every cycle that the reference marks and restart in the first cycle that
+  // the drain allows. Every other abort is written together with START.
+  task test_abort_meet();
+    setup_t u = meet_setup();
+    int runs = 0;
+    mask_mode = 1;
+    size_cores(u.shift_length, 1);
+    configure(u);
+    reference_run();
+    foreach (ref_points[i]) begin
+      longint offset = ref_points[i];
+      longint r;
+      longint q;
+      bit both;
+      apb_txn go;
+      apb_txn stop;
+      apb_txn again;
+      if (offset < 3 || offset > ref_e) continue;
+      both = i % 2 == 1 && offset < ref_e - 1;
+      wait_apb_idle();
+      r = vif.cycle + 3;
+      q = r + offset;
+      valid_mode = VALID_FULL;
+      next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+      go = post_ctrl(1, 0, r);
+      stop = post_ctrl(both, 1, q);
+      note($sformatf("abort%s at R + %0d (E = R + %0d)", both ? " with START" : "", offset, ref_e));
+      wait_txn(stop);
+      if (offset < ref_e - 1 && sess.q != q) error($sformatf("abort at R + %0d did not act", offset));
+      if (offset >= ref_e - 1 && sess.q >= 0) error($sformatf("abort at R + %0d acted after E", offset));
+
+      // Restart in the first cycle after the drain, under random gaps
+      valid_mode = valid_e'($urandom_range(3));
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      again = post_ctrl(1, 0, q + 1 + latency);
+      wait_txn(again);
+      if (sess.r != again.decision) error($sformatf("restart after the abort at R + %0d not accepted", offset));
+      wait_session();
+      check_counts(sess);
+      read(REG_IRQ_STATUS, last_read);
+      write(REG_IRQ_STATUS, 32'h1F);
+      if (runs % 6 == 0) read_all();
+      runs++;
+    end
+    note($sformatf("%0d aborts placed", runs));
+    read_all();
+  endtask
+
+  // A W1C of IRQ_STATUS one edge before, at and one edge after each event, with all
+  // bytes or with byte 0 off, an IRQ_ENABLE write, and reads of the registers that the
+  // event changes, decided in the cycle before, of and after the change. An ignored
+  // start cannot meet a W1C at one edge, because APB decisions are three cycles apart,
+  // so its W1C comes at the earliest edge after.
+  task test_irq_meet();
+    setup_t u = meet_setup();
+    int compare_host = 0;
+    string kinds[8] = '{"W1C", "W1C with byte 0 off", "IRQ_ENABLE write", "STATUS read",
+                        "IRQ_STATUS read", "HOST_STATUS read", "CFG_ERROR read",
+                        "PROGRESS read"};
+    mask_mode = 0;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    reference_run();
+    for (int kind = 0; kind < 8; kind++) begin
+      for (longint delta = -2; delta <= 0; delta++) begin
+        longint r;
+        apb_txn go;
+        apb_txn stop;
+        apb_txn meet;
+        bit failing = delta != -1;
+
+        // DONE, and FAIL with it, at E
+        wait_apb_idle();
+        r = vif.cycle + 3;
+        next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+        if (failing) begin
+          flip_expected(next_stream, compare_host, longint'(u.patterns + 1) * u.shift_length - 1, 0);
+        end
+        go = post_ctrl(1, 0, r);
+        meet = irq_write(kind, r + ref_e + delta);
+        note($sformatf("%s at E %s %0d, session %s", kinds[kind], (delta < 0) ? "-" : "+",
+                       (delta < 0) ? -delta : delta, failing ? "fails" : "passes"));
+        wait_txn(meet);
+        wait_session();
+        read(REG_IRQ_STATUS, last_read);
+
+        // ABORT at the end of the drain
+        wait_apb_idle();
+        r = vif.cycle + 3;
+        next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+        go = post_ctrl(1, 0, r);
+        stop = post_ctrl(0, 1, r + ref_a + 1);
+        meet = irq_write(kind, r + ref_a + 1 + 2 + latency + delta);
+        note($sformatf("%s at the end of the drain %s %0d", kinds[kind], (delta < 0) ? "-" : "+",
+                       (delta < 0) ? -delta : delta));
+        wait_txn(meet);
+        wait_session();
+        read(REG_IRQ_STATUS, last_read);
+
+        // CFG_ERR, DONE and FAIL at K of a refused start
+        write(REG_CAPTURE, 32'(u.pulses) << 8);
+        wait_apb_idle();
+        r = vif.cycle + 3;
+        go = post_ctrl(1, 0, r);
+        meet = irq_write(kind, r + build.num_hosts + 4 + delta);
+        note($sformatf("%s at K %s %0d of a refused start", kinds[kind], (delta < 0) ? "-" : "+",
+                       (delta < 0) ? -delta : delta));
+        wait_txn(meet);
+        wait_session();
+        read(REG_IRQ_STATUS, last_read);
+        write(REG_CAPTURE, 32'(u.settle) | (32'(u.pulses) << 8));
+      end
+    end
+
+    // START_IGNORED and the earliest W1C after it
+    begin
+      longint r;
+      apb_txn go;
+      apb_txn again;
+      apb_txn meet;
+      wait_apb_idle();
+      r = vif.cycle + 3;
+      next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+      go = post_ctrl(1, 0, r);
+      again = post_ctrl(1, 0, r + 3);
+      meet = post(REG_IRQ_STATUS, 1, 32'h1F, r + 6);
+      note("W1C at the first edge after START_IGNORED is set");
+      wait_txn(meet);
+      read(REG_STATUS, last_read);
+      wait_session();
+    end
+    read_all();
+  endtask
+
+  function apb_txn irq_write(int kind, longint decision);
+    apb_txn t;
+    case (kind)
+      0, 1: begin
+        t = post(REG_IRQ_STATUS, 1, 32'h1F, decision);
+        if (kind == 1) t.strb = 4'b1110;
+        return t;
+      end
+      2: return post(REG_IRQ_ENABLE, 1, $urandom, decision);
+      3: return post(REG_STATUS, 0, 0, decision);
+      4: return post(REG_IRQ_STATUS, 0, 0, decision);
+      5: return post(REG_RESULT_BASE + 16'(32 * (build.num_hosts - 1)), 0, 0, decision);
+      6: return post(REG_CFG_ERROR, 0, 0, decision);
+      default: return post(REG_PROGRESS, 0, 0, decision);
+    endcase
+  endfunction
+
+  // Writes, starts and aborts in the last busy and the first idle cycle of a refused
+  // start, of an abort's drain and of a session, and in the earliest cycle after a start
+  task test_busy_edges();
+    setup_t u = meet_setup();
+    bit [31:0] capture_value = 32'(u.settle) | (32'(u.pulses) << 8);
+    longint check_cycles = build.num_hosts + 4;
+    longint r;
+    longint q;
+    apb_txn go;
+    apb_txn t;
+    apb_txn again;
+    mask_mode = 1;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    reference_run();
+
+    // Refused start: SETTLE of zero
+    write(REG_CAPTURE, 32'(u.pulses) << 8);
+    for (int n = 0; n < 6; n++) begin
+      wait_apb_idle();
+      r = vif.cycle + 3;
+      go = post_ctrl(1, 0, r);
+      wait_txn(go);
+      case (n)
+        0: begin
+          note("refused start: configuration write in K - 1 refused");
+          t = post(REG_CAPTURE, 1, capture_value, r + check_cycles - 1);
+          wait_txn(t);
+          if (!t.slverr) error("configuration write in K - 1 of a refused start accepted");
+        end
+        1: begin
+          note("refused start: configuration write in K accepted, start three cycles later");
+          t = post(REG_CAPTURE, 1, capture_value, r + check_cycles);
+          wait_txn(t);
+          if (t.slverr) error("configuration write in K of a refused start refused");
+          next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+          again = post_ctrl(1, 0, t.decision + 3);
+          wait_txn(again);
+          if (sess.r != again.decision || sess.refused) error("start after the fix not accepted");
+          wait_session();
+          check_counts(sess);
+          write(REG_CAPTURE, 32'(u.pulses) << 8);
+        end
+        2: begin
+          note("refused start: start arbitrated in K - 1 ignored, flagged with CFG_ERR");
+          again = post_ctrl(1, 0, r + check_cycles - 2);
+          wait_txn(again);
+          if (sess.r != r) error("start arbitrated in K - 1 accepted");
+        end
+        3: begin
+          note("refused start: start arbitrated in K accepted and refused again");
+          again = post_ctrl(1, 0, r + check_cycles - 1);
+          wait_txn(again);
+          if (sess.r != again.decision) error("start arbitrated in K of a refused start not accepted");
+        end
+        4: begin
+          note("refused start: abort arbitrated in K - 1 acts and hides the causes");
+          t = post_ctrl(0, 1, r + check_cycles - 2);
+          wait_txn(t);
+          if (sess.q != t.decision) error("abort arbitrated in K - 1 did not act");
+        end
+        default: begin
+          note("refused start: abort arbitrated in K does nothing");
+          t = post_ctrl(0, 1, r + check_cycles - 1);
+          wait_txn(t);
+          if (sess.q >= 0) error("abort arbitrated in K acted");
+        end
+      endcase
+      wait_session();
+      read(REG_STATUS, last_read);
+      read(REG_CFG_ERROR, last_read);
+    end
+    write(REG_CAPTURE, capture_value);
+
+    // Drain of an abort
+    for (int n = 0; n < 5; n++) begin
+      wait_apb_idle();
+      r = vif.cycle + 3;
+      q = r + ref_a + 1;
+      next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+      go = post_ctrl(1, 0, r);
+      void'(post_ctrl(0, 1, q));
+      wait_txn(go);
+      case (n)
+        0: begin
+          note("drain: configuration write in its last cycle refused");
+          t = post(REG_PATTERNS, 1, 32'(u.patterns), q + 1 + latency);
+          wait_txn(t);
+          if (!t.slverr) error("configuration write in the last drain cycle accepted");
+        end
+        1: begin
+          note("drain: configuration write in the first idle cycle accepted, start three cycles later");
+          t = post(REG_PATTERNS, 1, 32'(u.patterns), q + 2 + latency);
+          wait_txn(t);
+          if (t.slverr) error("configuration write in the first idle cycle after a drain refused");
+          next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+          again = post_ctrl(1, 0, t.decision + 3);
+          wait_txn(again);
+          if (sess.r != again.decision) error("start after the drain not accepted");
+        end
+        2: begin
+          note("drain: start arbitrated in its last cycle ignored");
+          again = post_ctrl(1, 0, q + latency);
+          wait_txn(again);
+          if (sess.r == again.decision) error("start in the drain accepted");
+        end
+        3: begin
+          note("drain: start arbitrated in the first idle cycle accepted");
+          next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+          again = post_ctrl(1, 0, q + 1 + latency);
+          wait_txn(again);
+          if (sess.r != again.decision) error("start in the first idle cycle after a drain not accepted");
+        end
+        default: begin
+          note("drain: START with ABORT in its last cycle does nothing but flag the start");
+          again = post_ctrl(1, 1, q + latency);
+          wait_txn(again);
+        end
+      endcase
+      wait_session();
+      read(REG_STATUS, last_read);
+    end
+
+    // End of a session
+    for (int n = 0; n < 7; n++) begin
+      wait_apb_idle();
+      r = vif.cycle + 3;
+      next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+      go = post_ctrl(1, 0, r);
+      wait_txn(go);
+      case (n)
+        0: begin
+          note("configuration write in R + 3, the earliest after a start, refused");
+          t = post(REG_PATTERNS, 1, 32'(u.patterns), r + 3);
+          wait_txn(t);
+          if (!t.slverr) error("configuration write in R + 3 accepted");
+        end
+        1: begin
+          note("configuration write in E accepted, start three cycles later");
+          t = post(REG_PATTERNS, 1, 32'(u.patterns), r + ref_e);
+          wait_txn(t);
+          if (t.slverr) error("configuration write in E refused");
+          next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+          again = post_ctrl(1, 0, t.decision + 3);
+          wait_txn(again);
+          if (sess.r != again.decision) error("start three cycles after E not accepted");
+        end
+        2: begin
+          note("START with ABORT arbitrated in E - 1: the abort acts and the start is flagged");
+          t = post_ctrl(1, 1, r + ref_e - 2);
+          wait_txn(t);
+          if (sess.q != t.decision) error("START with ABORT in E - 1 did not abort");
+        end
+        3: begin
+          note("START with ABORT arbitrated in E: a start on an idle block");
+          next_stream = make_stream($urandom, mask_mode, VALID_FULL);
+          t = post_ctrl(1, 1, r + ref_e - 1);
+          wait_txn(t);
+          if (sess.r != t.decision) error("START with ABORT in E not accepted as a start");
+        end
+        4: begin
+          note("abort after done does nothing and done holds");
+          t = post_ctrl(0, 1, r + ref_e + 2);
+          wait_txn(t);
+          if (sess.q >= 0) error("abort after done acted");
+        end
+        5: begin
+          note("START with byte 0 off does nothing, ABORT with byte 0 off does nothing");
+          t = post_ctrl(1, 1, r + 3);
+          t.strb = 4'b1110;
+          again = post_ctrl(0, 1, r + ref_a + 2);
+          again.strb = 4'b1110;
+          wait_txn(again);
+          if (sess.q >= 0) error("ABORT with byte 0 off acted");
+        end
+        default: begin
+          note("configuration write in E - 1 refused");
+          t = post(REG_PATTERNS, 1, 32'(u.patterns), r + ref_e - 1);
+          wait_txn(t);
+          if (!t.slverr) error("configuration write in E - 1 accepted");
+        end
+      endcase
+      wait_session();
+      read(REG_STATUS, last_read);
+    end
+    read_all();
+  endtask
+
+  // Sessions back to back: the next start arbitrated in E, a configuration write in E
+  // with the start three cycles later, a refused start fixed in K, and new
+  // configurations from the first idle cycle after an abort
+  task test_back_to_back();
+    setup_t u = meet_setup();
+    longint r;
+    apb_txn t;
+    apb_txn again;
+    int window_max = capture_window(4, 4);
+    mask_mode = $urandom_range(1);
+
+    // Room for the largest window, so that SETTLE and CAPTURE_PULSES can change alone
+    u.capture_packets = (window_max * build.bus_width + u.packet_bits - 1) / u.packet_bits - 1;
+    size_cores(1, 0);
+    configure(u);
+    valid_mode = VALID_FULL;
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    start(r);
+    for (int n = 0; n < 4; n++) begin
+      while (sess.e < 0) wait_cycles(1);
+      valid_mode = valid_e'(n % 4);
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      note($sformatf("next start arbitrated in E = %0d, same configuration", sess.e));
+      again = post_ctrl(1, 0, sess.e - 1);
+      wait_txn(again);
+      if (sess.r != again.decision) error("start arbitrated in E not accepted");
+    end
+
+    // One field changed in E, started three cycles later
+    for (int n = 0; n < 6; n++) begin
+      bit [15:0] addr;
+      bit [31:0] value;
+      int h = $urandom_range(build.num_hosts - 1);
+      while (sess.e < 0) wait_cycles(1);
+      case (n % 3)
+        0: begin
+          u.patterns = $urandom_range(4, 1);
+          addr = REG_PATTERNS;
+          value = 32'(u.patterns);
+        end
+        1: begin
+          u.settle = $urandom_range(4, 1);
+          u.pulses = $urandom_range(4, 1);
+          addr = REG_CAPTURE;
+          value = 32'(u.settle) | (32'(u.pulses) << 8);
+        end
+        default: begin
+          u.mode[h] = (u.mode[h] == MODE_UNLOAD) ? MODE_COMPARE : MODE_UNLOAD;
+          addr = REG_HOST_BASE + 16'(16 * h) + REG_HOST_CFG;
+          value = 32'(u.mode[h]) | (32'(u.in_bits[h]) << 8) | (32'(u.out_bits[h]) << 16);
+        end
+      endcase
+      note($sformatf("write 0x%03h in E = %0d, start three cycles later", addr, sess.e));
+      t = post(addr, 1, value, sess.e);
+      wait_txn(t);
+      if (t.slverr) error("configuration write in E refused");
+      valid_mode = valid_e'($urandom_range(3));
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      again = post_ctrl(1, 0, t.decision + 3);
+      wait_txn(again);
+      if (sess.r != again.decision) error("start after the write in E not accepted");
+    end
+
+    // New configurations from the first idle cycle after an abort
+    for (int n = 0; n < 4; n++) begin
+      setup_t v = empty_setup();
+      longint q;
+      for (int h = 0; h < build.num_hosts; h++) begin
+        if ($urandom_range(2) != 0 || h == n % build.num_hosts) random_host(v, h, $urandom_range(2, 1));
+      end
+      v.shift_length = $urandom_range(6, 1);
+      v.patterns = $urandom_range(3, 1);
+      v.settle = $urandom_range(5, 1);
+      v.pulses = $urandom_range(4, 1);
+      v.packet_bits = 0;
+      place(v, 3);
+      v.capture_packets = min_capture_packets(v) + $urandom_range(1);
+      wait_apb_idle();
+      while (busy(vif.cycle) && sess.host[sess.lowest_active].shifts_seen < 1 + n) wait_cycles(1);
+      q = vif.cycle + 2;
+      t = post_ctrl(0, 1, q);
+      wait_txn(t);
+      t = post(REG_SHIFT_LENGTH, 1, 32'(v.shift_length), q + 2 + latency);
+      note($sformatf("abort at %0d, then a new configuration from cycle %0d", q, q + 2 + latency));
+      wait_txn(t);
+      if (t.slverr) error("configuration write in the first idle cycle after an abort refused");
+      size_cores(1, 0);
+      configure(v);
+      valid_mode = valid_e'($urandom_range(3));
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      start(r);
+      if (sess.refused) error("new configuration refused");
+    end
+    wait_session();
+    check_counts(sess);
+    read_all();
+  endtask
+
+  // Largest and smallest legal values of every field, together
+  task test_field_extremes();
+    setup_t u;
+    bit [31:0] expected;
+    int last = build.num_hosts - 1;
+
+    // Legal extremes beside one refused field, so that CFG_ERROR holds that cause alone
+    u = extreme_setup(1);
+    u.patterns = MAX_PATTERNS;
+    u.shift_length = MAX_SHIFT_LENGTH;
+    u.capture_packets = (1 << CAPTURE_PACKETS_WIDTH) - 1;
+    u.pulses = 0;
+    refuse_exactly(u, 32'h1 << ERR_PULSES, "largest PATTERNS, SHIFT_LENGTH and CAPTURE_PACKETS");
+    u = extreme_setup(1);
+    u.patterns = MAX_PATTERNS;
+    u.settle = 0;
+    refuse_exactly(u, 32'h1 << ERR_SETTLE, "largest slices and packet, no SETTLE");
+    u = extreme_setup(0);
+    u.mode[last] = MODE_RESERVED;
+    expected = 32'h1 << ERR_MODE;
+    if (build.num_hosts == 1) expected |= 32'h1 << ERR_NO_HOST;
+    refuse_exactly(u, expected, "smallest fields beside MODE 3");
+
+    // A one-bit slice at the largest OFFSET that the packet allows
+    u = empty_setup();
+    u.mode[last] = MODE_UNLOAD;
+    u.packet_bits = build.max_packet_bits;
+    u.offset[last] = build.max_packet_bits - 1;
+    u.shift_length = 1;
+    u.patterns = 1;
+    u.capture_packets = min_capture_packets(u);
+    note($sformatf("one-bit slice at OFFSET %0d", u.offset[last]));
+    size_cores(1, 0);
+    configure(u);
+    session();
+    if (sess.refused) error("a slice ending at PACKET_BITS refused");
+
+    // Sessions at the largest and smallest values together
+    for (int n = 0; n < 2; n++) begin
+      u = extreme_setup(n);
+      note($sformatf("%s legal values", (n == 0) ? "smallest" : "largest"));
+      size_cores(u.shift_length, 0);
+      configure(u);
+      valid_mode = (n == 0) ? VALID_FULL : VALID_RANDOM;
+      session();
+      if (sess.refused) error($sformatf("extreme configuration refused, CFG_ERROR 0x%03h", sess.cfg_error));
+    end
+
+    // The longest load beside the longest window
+    u = extreme_setup(0);
+    u.shift_length = MAX_SHIFT_LENGTH;
+    u.settle = 255;
+    u.pulses = MAX_PULSES;
+    u.capture_packets = min_capture_packets(u);
+    note($sformatf("SHIFT_LENGTH %0d with SETTLE 255 and four pulses", u.shift_length));
+    size_cores(u.shift_length, 1);
+    configure(u);
+    valid_mode = VALID_FULL;
+    session_failing_last(u);
+
+    // The most capture packets, and many patterns of one shift
+    u = extreme_setup(0);
+    u.capture_packets = (1 << CAPTURE_PACKETS_WIDTH) - 1;
+    note($sformatf("CAPTURE_PACKETS %0d", u.capture_packets));
+    size_cores(1, 0);
+    configure(u);
+    session(-1, 0);
+    u = extreme_setup(0);
+    u.patterns = 600;
+    note($sformatf("PATTERNS %0d of one shift", u.patterns));
+    configure(u);
+    session_failing_last(u);
+    if (progress != 600) error($sformatf("PROGRESS %0d after 600 patterns", progress));
+
+    // No capture packet at all, the packet alone covering the window
+    u = extreme_setup(0);
+    u.packet_bits = capture_window(u.settle, u.pulses) * build.bus_width;
+    if (u.packet_bits <= build.max_packet_bits) begin
+      u.offset[last] = u.packet_bits - 3;
+      u.capture_packets = 0;
+      note($sformatf("CAPTURE_PACKETS 0 with PACKET_BITS %0d", u.packet_bits));
+      configure(u);
+      session();
+      if (sess.refused) error("CAPTURE_PACKETS 0 refused at the window equality");
+    end
+  endtask
+
+  // Run the staged session with every mask bit set and one expected bit wrong in the
+  // last sample of the last compare host, so that the first-fail record holds the
+  // largest pattern and shift of the session
+  task session_failing_last(setup_t u);
+    int h = -1;
+    int saved = mask_mode;
+    longint r;
+    longint last = longint'(u.patterns + 1) * u.shift_length - 1;
+    for (int g = 0; g < build.num_hosts; g++) if (u.mode[g] == MODE_COMPARE) h = g;
+    mask_mode = 0;
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    if (h >= 0) begin
+      flip_expected(next_stream, h, last, 0);
+      note($sformatf("host %0d fails its last compare, pattern %0d shift %0d", h, u.patterns - 1,
+                     u.shift_length - 1));
+    end
+    start(r);
+    wait_session();
+    check_counts(sess);
+    mask_mode = saved;
+    if (h >= 0 && (sess.host[h].first_pattern != 32'(u.patterns - 1) ||
+                   sess.host[h].first_shift != 32'(u.shift_length - 1))) begin
+      error($sformatf("host %0d first failure at pattern %0d shift %0d", h, sess.host[h].first_pattern,
+                      sess.host[h].first_shift));
+    end
+    read_all();
+  endtask
+
+  // Smallest (0) or largest (1) legal values: one-lane slices at both ends of a packet of
+  // BUS_WIDTH, or every lane of every host with the last slice ending at MAX_PACKET_BITS
+  function setup_t extreme_setup(int largest);
+    setup_t u = empty_setup();
+    int last = build.num_hosts - 1;
+    if (largest == 0) begin
+      u.packet_bits = build.bus_width;
+      u.mode[0] = MODE_UNLOAD;
+      if (build.num_hosts > 1) begin
+        u.mode[last] = MODE_COMPARE;
+        u.offset[last] = build.bus_width - 3;
+      end
+      u.shift_length = 1;
+      u.patterns = 1;
+      u.settle = 1;
+      u.pulses = 1;
+    end else begin
+      int at = 0;
+      for (int h = 0; h < build.num_hosts; h++) begin
+        u.mode[h] = (h % 2 == 0) ? MODE_COMPARE : MODE_UNLOAD;
+        u.in_bits[h] = build.in_lanes[h];
+        u.out_bits[h] = build.out_lanes[h];
+        u.offset[h] = at;
+        at += slice_of(u, h);
+      end
+      u.packet_bits = build.max_packet_bits;
+      if (at > u.packet_bits) fail("the widest slices do not fit MAX_PACKET_BITS");
+      for (int h = 0; h < build.num_hosts; h++) u.offset[h] += u.packet_bits - at;
+      u.shift_length = 2;
+      u.patterns = 2;
+      u.settle = 255;
+      u.pulses = MAX_PULSES;
+    end
+    u.capture_packets = min_capture_packets(u);
+    return u;
+  endfunction
+
+  // A setup of another access in the decision cycle of two accesses in five, around
+  // the register map and mixed sessions
+  task test_apb_stray();
+    stray_percent = 40;
+    test_registers();
+    test_modes("mixed");
+    test_busy_writes();
+    read_all();
+  endtask
+
+  // A field value at a boundary: zero, one, the largest legal value, one above, the
+  // largest that the field holds, or any value
+  function int raw_field(int legal, int bits);
+    case ($urandom_range(5))
+      0: return 0;
+      1: return 1;
+      2: return legal;
+      3: return legal + 1;
+      4: return (1 << bits) - 1;
+      default: return $urandom_range((1 << bits) - 1);
+    endcase
+  endfunction
+
+  // Raw field values at and past their limits, where slice ends, overlaps and the window
+  // product reach past any legal value. Every cause is taken on the values as written, so
+  // the causes must equal the model's. Configurations that the check accepts are skipped,
+  // because they could need a stream of any length.
+  task test_cfg_fields(int rounds);
+    int refused = 0;
+    for (int n = 0; n < rounds; n++) begin
+      setup_t u = meet_setup();
+      bit [31:0] expected;
+
+      // Every field raw in odd rounds, one or two fields of a legal setup in even rounds
+      for (int change = 0; change < ((n % 2 == 1) ? 1 : $urandom_range(2, 1)); change++) begin
+        int field = (n % 2 == 1) ? -1 : $urandom_range(9);
+        int h = $urandom_range(build.num_hosts - 1);
+        if (field < 0 || field == 0) u.packet_bits = raw_field(build.max_packet_bits, PACKET_BITS_WIDTH);
+        if (field < 0 || field == 1) u.shift_length = raw_field(MAX_SHIFT_LENGTH, SHIFT_LENGTH_WIDTH);
+        if (field < 0 || field == 2) begin
+          u.capture_packets = raw_field((1 << CAPTURE_PACKETS_WIDTH) - 1, CAPTURE_PACKETS_WIDTH);
+        end
+        if (field < 0 || field == 3) u.patterns = raw_field(MAX_PATTERNS, PATTERNS_WIDTH);
+        if (field < 0 || field == 4) u.settle = raw_field(255, SETTLE_WIDTH);
+        if (field < 0 || field == 5) u.pulses = raw_field(MAX_PULSES, PULSES_WIDTH);
+        for (int g = 0; g < build.num_hosts; g++) begin
+          if (field >= 0 && g != h) continue;
+          if (field < 0 || field == 6) u.mode[g] = $urandom_range(3);
+          if (field < 0 || field == 7) u.offset[g] = raw_field(build.max_packet_bits - 1, OFFSET_WIDTH);
+          if (field < 0 || field == 8) u.in_bits[g] = raw_field(build.in_lanes[g], LANE_COUNT_WIDTH);
+          if (field < 0 || field == 9) u.out_bits[g] = raw_field(build.out_lanes[g], LANE_COUNT_WIDTH);
+        end
+      end
+      configure(u);
+      mdl_config();
+      expected = 32'(ssm_cfg_check());
+      if (expected == 0) continue;
+      refuse_exactly(u, expected, $sformatf("raw fields, model CFG_ERROR 0x%03h", expected));
+      refused++;
+    end
+    note($sformatf("%0d of %0d raw configurations refused and checked", refused, rounds));
+    read_all();
+  endtask
+
+  task refuse_exactly(setup_t u, bit [31:0] expected, string what);
+    note($sformatf("refused start: %s", what));
+    configure(u);
+    session(-1, 0);
+    if (!sess.refused || sess.cfg_error != expected) begin
+      error($sformatf("%s: CFG_ERROR 0x%03h, expected 0x%03h", what, sess.cfg_error, expected));
+    end
+    read(REG_CFG_ERROR, last_read);
+  endtask
+
+  // Compare hosts of different lane counts on one slice, with IN_BITS and OUT_BITS that
+  // every host's lanes allow. The expected bits come from one host's core, so the hosts
+  // of another core shape fail where their samples differ, as the model predicts.
+  task test_broadcast_lanes();
+    int least_in = 32;
+    int least_out = 32;
+    int widest = 0;
+    int narrow = 0;
+    for (int h = 0; h < build.num_hosts; h++) begin
+      if (build.in_lanes[h] < least_in) least_in = build.in_lanes[h];
+      if (build.out_lanes[h] < least_out) least_out = build.out_lanes[h];
+      if (build.in_lanes[h] > build.in_lanes[widest]) widest = h;
+      if (build.in_lanes[h] < build.in_lanes[narrow]) narrow = h;
+    end
+    if (widest == narrow) note("every host of this build has the same lanes");
+    for (int round = 0; round < 4; round++) begin
+      setup_t u = empty_setup();
+      int base = $urandom_range(3);
+      int source = (round % 2 == 0) ? widest : narrow;
+      for (int h = 0; h < build.num_hosts; h++) begin
+        u.mode[h] = MODE_COMPARE;
+        u.offset[h] = base;
+        u.in_bits[h] = (round == 0) ? least_in : $urandom_range(least_in, 1);
+        u.out_bits[h] = (round == 0) ? least_out : $urandom_range(least_out, 1);
+        if (round == 2) u.offset[h] = base + $urandom_range(2);
+      end
+
+      // Round 3 keeps one host in unload mode beside the shared slice
+      if (round == 3 && build.num_hosts > 2) begin
+        int apart = build.num_hosts - 1;
+        if (apart == source) apart--;
+        random_host(u, apart, MODE_UNLOAD);
+        u.offset[apart] = base + 3 * 32 + 1;
+      end
+      u.packet_bits = slice_total(u) + $urandom_range(3);
+      if (u.packet_bits < build.bus_width) u.packet_bits = build.bus_width;
+      u.shift_length = $urandom_range(5, 2);
+      u.patterns = $urandom_range(3, 2);
+      u.settle = $urandom_range(3, 1);
+      u.pulses = $urandom_range(4, 1);
+      u.capture_packets = min_capture_packets(u);
+      mask_mode = (round == 0) ? 0 : 1;
+      size_cores(u.shift_length, 0);
+      for (int h = 0; h < build.num_hosts; h++) ssm_core_fill(h, 32'h5A5A);
+      configure(u);
+      note($sformatf("round %0d: every compare host from bit %0d, expected bits of host %0d",
+                     round, base, source));
+      next_stream = make_stream($urandom, mask_mode, VALID_RANDOM, source);
+      begin
+        longint r;
+        start(r);
+      end
+      wait_session();
+      check_counts(sess);
+      if (sess.host[source].failed) error($sformatf("host %0d failed its own expected bits", source));
+      report_session(sess);
+      read_all();
+    end
+
+    // IN_BITS above the narrowest host's lanes on the shared slice is refused
+    if (least_in < 32) begin
+      setup_t u = empty_setup();
+      for (int h = 0; h < build.num_hosts; h++) begin
+        u.mode[h] = MODE_COMPARE;
+        u.in_bits[h] = least_in + 1;
+        u.out_bits[h] = 1;
+        u.offset[h] = 0;
+      end
+      u.packet_bits = slice_total(u);
+      if (u.packet_bits < build.bus_width) u.packet_bits = build.bus_width;
+      u.shift_length = 2;
+      u.patterns = 1;
+      u.capture_packets = min_capture_packets(u);
+      refuse_exactly(u, 32'h1 << ERR_LANES, "IN_BITS above the narrowest host's lanes");
+    end
+  endtask
+
+  // Long random run: random configurations, overlapping compare slices, gaps, masks,
+  // aborts, resets, back-to-back starts, refused starts, and requests while busy
+  task test_soak(int sessions);
+    string actions[8] = '{"abort", "reset", "reads", "busy requests", "back to back", "refused",
+                          "plain", "plain"};
+    void'($value$plusargs("sessions=%d", sessions));
+    for (int n = 0; n < sessions; n++) begin
+      setup_t u = empty_setup();
+      int active_hosts = 0;
+      int action = $urandom_range(7);
+      int source = -1;
+      longint r;
+      for (int h = 0; h < build.num_hosts; h++) begin
+        int mode = $urandom_range(2);
+        if (mode != MODE_OFF) begin
+          random_host(u, h, mode);
+          active_hosts++;
+        end
+      end
+      if (active_hosts == 0) random_host(u, $urandom_range(build.num_hosts - 1), MODE_UNLOAD);
+      u.shift_length = $urandom_range(16, 1);
+      u.patterns = $urandom_range(6, 1);
+      u.settle = $urandom_range(6, 1);
+      u.pulses = $urandom_range(4, 1);
+      u.packet_bits = 0;
+      place(u, 4);
+
+      // Move compare hosts onto the first compare slice now and then
+      if ($urandom_range(3) == 0) begin
+        for (int h = 0; h < build.num_hosts; h++) begin
+          if (u.mode[h] != MODE_COMPARE) continue;
+          if (source < 0) source = h;
+          else u.offset[h] = u.offset[source] + $urandom_range(1);
+        end
+      end
+      u.packet_bits += $urandom_range(build.bus_width);
+
+      // Now and then one host's widest slice fills nearly the whole packet, so that
+      // words hold the end of one slice and the start of the next
+      if ($urandom_range(3) == 0) begin
+        int h = $urandom_range(build.num_hosts - 1);
+        for (int g = 0; g < build.num_hosts; g++) u.mode[g] = MODE_OFF;
+        source = -1;
+        u.mode[h] = $urandom_range(2, 1);
+        u.in_bits[h] = build.in_lanes[h];
+        u.out_bits[h] = build.out_lanes[h];
+        u.offset[h] = $urandom_range(1);
+        u.packet_bits = u.offset[h] + slice_of(u, h) + $urandom_range(2);
+        if (u.packet_bits < build.bus_width) u.packet_bits = build.bus_width + $urandom_range(2);
+      end
+      if (u.packet_bits > build.max_packet_bits) u.packet_bits = build.max_packet_bits;
+      u.capture_packets = min_capture_packets(u) + $urandom_range(2);
+      if (action == 5) begin
+        case ($urandom_range(3))
+          0: u.settle = 0;
+          1: u.capture_packets = (min_capture_packets(u) > 0) ? min_capture_packets(u) - 1 : 0;
+          2: u.in_bits[0] = 0;
+          default: u.packet_bits = build.bus_width - 1;
+        endcase
+      end
+      valid_mode = valid_e'($urandom_range(3));
+      mask_mode = $urandom_range(1);
+      size_cores(u.shift_length, $urandom_range(1));
+      configure(u);
+      note($sformatf("soak session %0d of %0d: %s", n + 1, sessions, actions[action]));
+      next_stream = make_stream($urandom, mask_mode, valid_mode, source);
+      start(r);
+      if (sess.refused) begin
+        wait_session();
+        continue;
+      end
+      case (action)
+        0: begin
+          wait_shifts(sess.lowest_active, $urandom_range(u.shift_length * (u.patterns + 1), 1));
+          if (sess.e < 0 || vif.cycle + 3 < sess.e - 1) begin
+            apb_txn t = post_ctrl($urandom_range(1), 1, vif.cycle + 2);
+            wait_txn(t);
+          end
+        end
+        1: begin
+          int length = $urandom_range(3, 1);
+          longint span = sess.a - vif.cycle + 2 * sess.total_words + latency;
+          longint cut = vif.cycle + 2 + longint'($urandom_range(int'(span)));
+          apb_txn first;
+          note($sformatf("rst_n low for %0d cycles from cycle %0d", length, cut));
+          reset_pulse(cut, length);
+          force_valid_at[cut+length] = 1;
+          first = first_access($urandom_range(5), cut + length + 1);
+          wait_txn(first);
+        end
+        2: begin
+          for (int h = 0; h < build.num_hosts; h++) begin
+            for (int k = 0; k < 20; k += 4) read(REG_RESULT_BASE + 16'(32 * h + k), last_read);
+          end
+          read(REG_PROGRESS, last_read);
+          write(REG_IRQ_STATUS, $urandom);
+          write(REG_IRQ_ENABLE, $urandom);
+        end
+        3: begin
+          bit slverr;
+          longint d;
+          if (sess.e < 0 || vif.cycle + 3 < sess.e - 1) begin
+            apb_txn t = post_ctrl(1, 0, vif.cycle + 2);
+            wait_txn(t);
+          end
+          apb_write(REG_PACKET_BITS, $urandom, 4'($urandom), -1, slverr, d);
+          apb_write(REG_HOST_BASE + 16'(16 * $urandom_range(build.num_hosts - 1)), $urandom,
+                    4'hF, -1, slverr, d);
+        end
+        4: begin
+          apb_txn again;
+          while (sess.e < 0) wait_cycles(1);
+          next_stream = make_stream($urandom, mask_mode, valid_mode, source);
+          if (vif.cycle + 1 < sess.e - 1) begin
+            again = post_ctrl(1, 0, sess.e - 1);
+            wait_txn(again);
+          end
+        end
+        default: ;
+      endcase
+      wait_session();
+      if (sess != null) check_counts(sess);
+      if (n % 10 == 9) read_all();
+    end
+    read_all();
+  endtask
+
+  `include "rlb_ssn_tb_cover_tests.svh"
 endclass

@@ -3,7 +3,7 @@
 SSN_TB_DIR := dv/ssn/tb
 SSN_TB_LIST := dv/tests/cases/ssn_tests.list
 SSN_TB_BUILD ?= build/ssn_tb
-SSN_TB_BUILDS := small soc odd wide
+SSN_TB_BUILDS := small soc odd wide c16
 SSN_TB_JOBS ?= $(shell nproc)
 SSN_TB_TIMEOUT ?= 600
 CHECK ?= scripts/check.sh
@@ -36,9 +36,17 @@ SSN_TB_GPARAMS_odd := BUS_WIDTH=13 NUM_HOSTS=3 HOST_IN_LANES=128'h012005 \
   HOST_OUT_LANES=128'h012003 HOP_STAGES=128'h020202 MAX_PACKET_BITS=4096
 SSN_TB_GPARAMS_wide := BUS_WIDTH=64 NUM_HOSTS=1 HOST_IN_LANES=128'h20 HOST_OUT_LANES=128'h20 \
   HOP_STAGES=128'h01 MAX_PACKET_BITS=512
+
+# c16: the c16 lint build, 16 hosts of 32/32 and 1/1 lanes in turn on a 64-bit bus,
+# two repeater stages on every hop. Only two host shapes, to bound its compile time.
+SSN_TB_GPARAMS_c16 := BUS_WIDTH=64 NUM_HOSTS=16 \
+  HOST_IN_LANES=128'h01200120012001200120012001200120 \
+  HOST_OUT_LANES=128'h01200120012001200120012001200120 \
+  HOP_STAGES=128'h02020202020202020202020202020202 MAX_PACKET_BITS=4096
 SSN_TB_FILES ?= rtl/ssn/rlb_ssn_files.f
 SSN_TB_PARAMS_odd := -f $(SSN_TB_BUILD)/rlb_ssn_odd.f
 SSN_TB_PARAMS_wide := -f $(SSN_TB_BUILD)/rlb_ssn_wide.f
+SSN_TB_PARAMS_c16 := -f $(SSN_TB_BUILD)/rlb_ssn_c16.f
 
 # Each override is double-quoted in the file, as in the shipped lists. The file is
 # rewritten only when its text changes, so that an edit elsewhere rebuilds nothing.
@@ -52,26 +60,37 @@ SSN_TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_ssn_top --buil
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(SSN_TB_DIR)
 
 .PHONY: ssn-top-test ssn-top-build ssn-tb-force
+.PRECIOUS: $(SSN_TB_BUILD)/%/coverage.txt
 
 ssn-top-build: $(addprefix $(SSN_TB_BUILD)/,$(addsuffix /Vtb_ssn_top,$(SSN_TB_BUILDS)))
 
-# Build without coverage, which this block does not collect yet
-$(SSN_TB_BUILD)/%/Vtb_ssn_top: $(SSN_TB_DEPS) \
-  $(SSN_TB_BUILD)/rlb_ssn_odd.f $(SSN_TB_BUILD)/rlb_ssn_wide.f
+# Record the coverage setting, so that a build made under the other one is rebuilt
+$(SSN_TB_BUILD)/%/coverage.txt: ssn-tb-force
+	@mkdir -p $(@D)
+	@echo "COVERAGE=$(COVERAGE)" | cmp -s - $@ || echo "COVERAGE=$(COVERAGE)" >$@
+
+# Build with coverage unless COVERAGE=0, so that every test run leaves its data. Verilator
+# leaves the binary untouched when its inputs have not changed, so it is marked current.
+$(SSN_TB_BUILD)/%/Vtb_ssn_top: $(SSN_TB_DEPS) $(SSN_TB_BUILD)/%/coverage.txt \
+  $(SSN_TB_BUILD)/rlb_ssn_odd.f $(SSN_TB_BUILD)/rlb_ssn_wide.f $(SSN_TB_BUILD)/rlb_ssn_c16.f
 	@mkdir -p $(SSN_TB_BUILD)/$*
-	timeout 900 $(VERILATOR) $(SSN_TB_VFLAGS) $(SSN_TB_PARAMS_$*) \
+	timeout 900 $(VERILATOR) $(SSN_TB_VFLAGS) $(COVERAGE_VFLAGS) $(SSN_TB_PARAMS_$*) \
 	  $(SSN_TB_CHECKERS) \
 	  $(SSN_TB_SOURCES) $(SSN_MODEL_LIB) --Mdir $(SSN_TB_BUILD)/$* \
 	  -o Vtb_ssn_top >$(SSN_TB_BUILD)/$*/build.log 2>&1 || \
 	  (tail -n 30 $(SSN_TB_BUILD)/$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: $(SSN_TB_DIR)/' $(SSN_TB_BUILD)/$*/build.log
+	@touch $@
 
 # Run list rows from standard input (build, test, seed and an optional "known"
-# marker), each as the check ssn-build-test-seed, and show each run's measured lines
+# marker), each as the check ssn-build-test-seed, and show each run's measured lines.
+# Each run writes its coverage data under the name of its check, because a run without
+# a file name writes coverage.dat into the work tree.
 ssn_tb_run = xargs -P $(SSN_TB_JOBS) -L 1 sh -c \
   'known=""; [ "$$3" = known ] && known=--known; \
   out=$$($(CHECK) $$known ssn-$$0-$$1-$$2 timeout $(SSN_TB_TIMEOUT) \
-  $(SSN_TB_BUILD)/$$0/Vtb_ssn_top +test=$$1 +seed=$$2 +build=$$0 $(SSN_TB_RANDOM_INIT)); \
+  $(SSN_TB_BUILD)/$$0/Vtb_ssn_top +test=$$1 +seed=$$2 +build=$$0 $(SSN_TB_RANDOM_INIT) \
+  $(call coverage_file,ssn-$$0-$$1-$$2,$(SSN_COVERAGE_DATA))); \
   echo "$$out"; grep -h "^TARGET" $(CHECK_LOGS)/ssn-$$0-$$1-$$2.log || true'
 
 # Build the model first, then each build in turn (each compiles on two jobs), then
@@ -81,4 +100,5 @@ ssn-top-test:
 	@echo $(SSN_TB_BUILDS) | tr ' ' '\n' | xargs -P 1 -I{} sh -c \
 	  'out=$$($(CHECK) ssn-build-{} $(MAKE) --no-print-directory \
 	  $(SSN_TB_BUILD)/{}/Vtb_ssn_top); echo "$$out"'
+	@mkdir -p $(SSN_COVERAGE_DATA) && rm -f $(SSN_COVERAGE_DATA)/*.dat
 	@grep -v '^\s*\(#\|$$\)' $(SSN_TB_LIST) | $(ssn_tb_run)
