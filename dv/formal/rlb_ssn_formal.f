@@ -1,2 +1,6 @@
 -f rtl/ssn/rlb_ssn_files.f
 dv/formal/rlb_ssn_formal_count.sv
+dv/formal/rlb_ssn_formal_hop.sv
+dv/formal/rlb_ssn_formal_stream.sv
+dv/formal/rlb_ssn_formal_ctrl.sv
+dv/formal/rlb_ssn_formal_scan.sv

@@ -3,7 +3,11 @@
 module rlb_ssn_ctrl_checker
   import rlb_ssn_pkg::*;
 #(
+    parameter int BUS_WIDTH = 16,
     parameter int NUM_HOSTS = 2,
+    parameter host_params_t HOST_IN_LANES = host_params_t'(16'h0404),
+    parameter host_params_t HOST_OUT_LANES = host_params_t'(16'h0404),
+    parameter int MAX_PACKET_BITS = 256,
     parameter int NETWORK_LATENCY = 9
 ) (
     input logic                               clk,
@@ -27,6 +31,7 @@ module rlb_ssn_ctrl_checker
     input logic                               marker,
     input logic                               ctl_abort,
     input logic         [   SETTLE_WIDTH-1:0] settle,
+    input session_cfg_t                       session,
     input host_cfg_t                          host_cfg     [NUM_HOSTS],
     input host_result_t                       host_result  [NUM_HOSTS],
     input logic         [      IRQ_WIDTH-1:0] events
@@ -52,6 +57,53 @@ module rlb_ssn_ctrl_checker
       end
       if (host_cfg[h].mode == MODE_COMPARE) begin
         compare_fail = compare_fail || host_result[h].fail;
+      end
+    end
+  end
+
+  // Recompute the start check's causes from the shadow configuration
+  logic [CFG_ERROR_WIDTH-1:0] own_causes;
+
+  always_comb begin
+    int packet_length;
+    int window;
+    packet_length = int'(session.packet_bits);
+    window = capture_window(int'(session.settle), int'(session.pulses));
+    own_causes = '0;
+    own_causes[ERR_PACKET_BITS] = packet_length < BUS_WIDTH || packet_length > MAX_PACKET_BITS;
+    own_causes[ERR_SHIFT_LENGTH] = session.shift_length == '0 ||
+        int'(session.shift_length) > MAX_SHIFT_LENGTH;
+    own_causes[ERR_PATTERNS] = session.patterns == '0 || int'(session.patterns) > MAX_PATTERNS;
+    own_causes[ERR_SETTLE] = session.settle == '0;
+    own_causes[ERR_PULSES] = session.pulses == '0 || int'(session.pulses) > MAX_PULSES;
+    own_causes[ERR_WINDOW] = (int'(session.capture_packets) + 1) * packet_length <
+        window * BUS_WIDTH;
+    own_causes[ERR_NO_HOST] = 1'b1;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      logic h_active;
+      int   h_low;
+      int   h_high;
+      h_active = host_cfg[h].mode == MODE_UNLOAD || host_cfg[h].mode == MODE_COMPARE;
+      h_low = int'(host_cfg[h].offset);
+      h_high = h_low + slice_bits(host_cfg[h]);
+      if (h_active) own_causes[ERR_NO_HOST] = 1'b0;
+      if (host_cfg[h].mode == MODE_RESERVED) own_causes[ERR_MODE] = 1'b1;
+      if (h_active && h_high > packet_length) own_causes[ERR_SLICE_END] = 1'b1;
+      if (h_active && (host_cfg[h].in_bits == '0 || int'(host_cfg[h].in_bits) > lane(
+              HOST_IN_LANES, h
+          ) || host_cfg[h].out_bits == '0 || int'(host_cfg[h].out_bits) > lane(
+              HOST_OUT_LANES, h
+          )))
+        own_causes[ERR_LANES] = 1'b1;
+      for (int g = 0; g < NUM_HOSTS; g++) begin
+        int g_low;
+        int g_high;
+        g_low  = int'(host_cfg[g].offset);
+        g_high = g_low + slice_bits(host_cfg[g]);
+        if (g != h && host_cfg[h].mode == MODE_UNLOAD &&
+            (host_cfg[g].mode == MODE_UNLOAD || host_cfg[g].mode == MODE_COMPARE) &&
+            h_low < g_high && g_low < h_high)
+          own_causes[ERR_OVERLAP] = 1'b1;
       end
     end
   end
@@ -166,6 +218,14 @@ module rlb_ssn_ctrl_checker
   a_refuse_after_check :
   assert property (@(posedge clk) disable iff (!rst_n) events[IRQ_CFG_ERR] |-> decide_due);
 
+  a_launch_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_start |-> own_causes == '0);
+
+  a_refusal_causes :
+  assert property (@(posedge clk) disable iff (!rst_n) events[IRQ_CFG_ERR] |=> cfg_error == $past(
+      own_causes
+  ));
+
   a_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
       events[IRQ_CFG_ERR] |=> done && fail && !busy && cfg_err && !ssn_active);
@@ -222,7 +282,11 @@ module rlb_ssn_ctrl_checker
 endmodule
 
 bind rlb_ssn_ctrl rlb_ssn_ctrl_checker #(
+    .BUS_WIDTH(BUS_WIDTH),
     .NUM_HOSTS(NUM_HOSTS),
+    .HOST_IN_LANES(HOST_IN_LANES),
+    .HOST_OUT_LANES(HOST_OUT_LANES),
+    .MAX_PACKET_BITS(MAX_PACKET_BITS),
     .NETWORK_LATENCY(NETWORK_LATENCY)
 ) u_ctrl_checker (
     .clk(clk),
@@ -246,6 +310,7 @@ bind rlb_ssn_ctrl rlb_ssn_ctrl_checker #(
     .marker(ctl.marker),
     .ctl_abort(ctl.abort_session),
     .settle(cfg.session.settle),
+    .session(cfg.session),
     .host_cfg(cfg.host),
     .host_result(stat.host_result),
     .events(stat.events)

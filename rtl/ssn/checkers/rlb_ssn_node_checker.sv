@@ -4,45 +4,60 @@ module rlb_ssn_node_checker #(
     parameter int BUS_WIDTH = 16,
     parameter int NUM_WIDTH = 12
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic        [rlb_ssn_pkg::PACKET_BITS_WIDTH-1:0] packet_bits,
-    input logic        [     rlb_ssn_pkg::OFFSET_WIDTH-1:0] offset,
-    input logic        [ rlb_ssn_pkg::LANE_COUNT_WIDTH-1:0] out_bits,
-    input logic                                             unload,
-    input logic                                             ctl_start,
-    input logic                                             ctl_abort,
-    input logic        [                     BUS_WIDTH-1:0] in_data,
-    input logic                                             in_valid,
-    input logic                                             in_marker,
-    input logic        [                     BUS_WIDTH-1:0] out_data,
-    input logic                                             out_valid,
-    input logic                                             out_marker,
-    input logic                                             slice_valid,
-    input logic                                             armed,
-    input logic                                             take,
-    input logic                                             a_complete,
-    input logic                                             b_complete,
-    input logic signed [                     NUM_WIDTH-1:0] position,
-    input logic        [                     BUS_WIDTH-1:0] insert_a,
-    input logic        [                     BUS_WIDTH-1:0] insert_b
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic                   [rlb_ssn_pkg::PACKET_BITS_WIDTH-1:0] packet_bits,
+    input logic                   [     rlb_ssn_pkg::OFFSET_WIDTH-1:0] offset,
+    input logic                   [ rlb_ssn_pkg::LANE_COUNT_WIDTH-1:0] out_bits,
+    input logic                                                        unload,
+    input logic                                                        ctl_start,
+    input logic                                                        ctl_abort,
+    input logic                   [                     BUS_WIDTH-1:0] in_data,
+    input logic                                                        in_valid,
+    input logic                                                        in_marker,
+    input logic                   [                     BUS_WIDTH-1:0] out_data,
+    input logic                                                        out_valid,
+    input logic                                                        out_marker,
+    input logic                                                        slice_valid,
+    input logic                                                        armed,
+    input logic                                                        take,
+    input logic                                                        a_complete,
+    input logic                                                        b_complete,
+    input logic signed            [                     NUM_WIDTH-1:0] position,
+    input logic                   [                     BUS_WIDTH-1:0] insert_a,
+    input logic                   [                     BUS_WIDTH-1:0] insert_b,
+    input rlb_ssn_pkg::host_cfg_t                                      host,
+    input logic                   [   rlb_ssn_pkg::MAX_SLICE_BITS-1:0] slice
 );
 
   localparam int LATENCY = rlb_ssn_pkg::HOST_LATENCY;
+  localparam int SLICE_LIMIT = rlb_ssn_pkg::MAX_SLICE_BITS;
 
   typedef logic [BUS_WIDTH-1:0] word_t;
+  typedef logic [SLICE_LIMIT-1:0] slice_t;
 
-  int    packet_length;
-  int    out_start;
-  int    out_end;
-  int    own_position_q;
-  word_t out_region;
-  word_t data_history_q  [LATENCY];
-  word_t region_history_q[LATENCY];
-  word_t unchanged_bits;
-  logic  inserting;
+  int     packet_length;
+  int     out_start;
+  int     out_end;
+  int     own_position_q;
+  word_t  out_region;
+  word_t  data_history_q  [LATENCY];
+  word_t  region_history_q[LATENCY];
+  word_t  unchanged_bits;
+  logic   inserting;
+
+  int     slice_length;
+  slice_t slice_mask;
+  slice_t own_buffer_q;
+  slice_t own_buffer;
+  slice_t own_slice_q;
+  slice_t own_slice;
+  logic   own_end_q;
+  logic   own_end;
+  logic   own_aligned_q;
 
   assign packet_length = int'(packet_bits);
+  assign slice_length = rlb_ssn_pkg::slice_bits(host);
   assign out_start = int'(offset);
   assign out_end = int'(offset) + int'(out_bits);
 
@@ -64,6 +79,39 @@ module rlb_ssn_node_checker #(
       if (packet_bit >= packet_length) packet_bit -= packet_length;
       out_region[index] = take && unload && packet_bit >= out_start && packet_bit < out_end;
     end
+  end
+
+  // Collect the slice bits of each packet from the words taken, on their own
+  always_comb begin
+    own_buffer = own_buffer_q;
+    own_slice = own_slice_q;
+    own_end = 1'b0;
+    for (int index = 0; index < SLICE_LIMIT; index++) slice_mask[index] = index < slice_length;
+    for (int index = 0; index < BUS_WIDTH; index++) begin
+      int packet_bit;
+      packet_bit = own_position_q + index;
+      if (packet_bit >= packet_length) packet_bit -= packet_length;
+      if (take && packet_bit >= out_start && packet_bit < out_start + slice_length) begin
+        own_buffer[packet_bit-out_start] = in_data[index];
+        if (packet_bit == out_start + slice_length - 1) begin
+          own_end   = 1'b1;
+          own_slice = own_buffer;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    own_buffer_q <= own_buffer;
+    own_slice_q  <= own_slice;
+    if (!rst_n) own_end_q <= 1'b0;
+    else own_end_q <= own_end;
+  end
+
+  // Follow the alignment to the marker
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl_abort || ctl_start) own_aligned_q <= 1'b0;
+    else if (armed && in_marker) own_aligned_q <= 1'b1;
   end
 
   // Keep the words of the last four cycles
@@ -114,6 +162,31 @@ module rlb_ssn_node_checker #(
   a_one_slice :
   assert property (p_one_slice)
   else $error("word completes a slice in both runs");
+
+  // Check that an armed node takes every valid word from the marker's on
+  property p_take_rule;
+    @(posedge clk) disable iff (!rst_n)
+        take == (armed && !ctl_abort && in_valid && (own_aligned_q || in_marker));
+  endproperty
+  a_take_rule :
+  assert property (p_take_rule)
+  else $error("node took a word other than a valid word from the marker on");
+
+  // Check that a slice is handed over exactly after the word holding its last bit
+  property p_slice_at_end;
+    @(posedge clk) disable iff (!rst_n) slice_valid == own_end_q;
+  endproperty
+  a_slice_at_end :
+  assert property (p_slice_at_end)
+  else $error("slice_valid not in the cycle after the word holding the slice's last bit");
+
+  // Check that every slice bit comes from its packet bit
+  property p_slice_bits;
+    @(posedge clk) disable iff (!rst_n) slice_valid |-> (slice & slice_mask) == (own_slice_q & slice_mask);
+  endproperty
+  a_slice_bits :
+  assert property (p_slice_bits)
+  else $error("slice bit lost, duplicated or out of place");
 
   // Check that slices come only from an armed node
   property p_slice_armed;
@@ -183,5 +256,7 @@ bind rlb_ssn_node rlb_ssn_node_checker #(
     .b_complete(runs_q.b_complete),
     .position(ahead_q.pos),
     .insert_a(mask_a_q),
-    .insert_b(mask_b_q)
+    .insert_b(mask_b_q),
+    .host(cfg.host[HOST_INDEX]),
+    .slice(scan.slice)
 );

@@ -21,7 +21,9 @@ module rlb_ssn_scan_checker
     input logic shift_en,
     input logic capture_en,
     input host_result_t result,
-    input logic capture
+    input logic capture,
+    input logic [LANE_COUNT_WIDTH-1:0] in_bits,
+    input logic [MAX_SLICE_BITS-1:0] slice
 );
 
   localparam int RUN_WIDTH = SETTLE_WIDTH + 1;
@@ -38,7 +40,16 @@ module rlb_ssn_scan_checker
   logic last_slice;
   logic trailer_slice;
 
+  logic [IN_WIDTH-1:0] slice_lanes;
+
   assign active = mode == MODE_UNLOAD || mode == MODE_COMPARE;
+
+  // Take the IN bits of the slice, with the lanes from IN_BITS up low
+  always_comb begin
+    for (int index = 0; index < IN_WIDTH; index++) begin
+      slice_lanes[index] = index < int'(in_bits) && slice[index];
+    end
+  end
 
   // Track the session, the abort and the reset
   always_ff @(posedge clk) begin
@@ -131,6 +142,12 @@ module rlb_ssn_scan_checker
   a_shift_per_slice :
   assert property (@(posedge clk) disable iff (!rst_n) shift_slice |=> shift_en)
   else $error("no shift after a shift slice");
+
+  a_chan_in_slice :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_slice |=> chan_in == $past(
+      slice_lanes
+  ))
+  else $error("chan_in does not carry the IN bits of the shift's slice");
 
   a_shift_only_after_slice :
   assert property (@(posedge clk) disable iff (!rst_n) shift_en |-> $past(shift_slice))
@@ -239,5 +256,7 @@ bind rlb_ssn_scan rlb_ssn_scan_checker #(
     .shift_en(shift_en),
     .capture_en(capture_en),
     .result(result.result),
-    .capture(result.capture)
+    .capture(result.capture),
+    .in_bits(cfg.host[HOST_INDEX].in_bits),
+    .slice(scan.slice)
 );

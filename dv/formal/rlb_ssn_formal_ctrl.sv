@@ -1,0 +1,248 @@
+// Streaming-scan session controller proof harness
+
+module rlb_ssn_formal_ctrl
+  import rlb_ssn_pkg::*;
+#(
+    parameter int BUS_WIDTH = 8,
+    parameter int NUM_HOSTS = 2,
+    parameter host_params_t HOST_IN_LANES = host_params_t'(16'h0302),
+    parameter host_params_t HOST_OUT_LANES = host_params_t'(16'h0103),
+    parameter int MAX_PACKET_BITS = 16,
+    parameter int NETWORK_LATENCY = 9
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         apb_start,
+    input logic                         apb_abort,
+    input session_cfg_t                 session,
+    input host_cfg_t                    host     [NUM_HOSTS],
+    input logic         [NUM_HOSTS-1:0] finished,
+    input logic         [NUM_HOSTS-1:0] host_fail,
+    input logic         [NUM_HOSTS-1:0] capture
+);
+
+  localparam int DECIDE_DELAY = NUM_HOSTS + 2;
+  localparam int DRAIN_WIDTH = $clog2(NETWORK_LATENCY + 2);
+
+  logic ssn_active;
+  logic done;
+  logic pass;
+  logic fail;
+
+  rlb_ssn_cfg_if #(.NUM_HOSTS(NUM_HOSTS)) cfg_bus ();
+
+  rlb_ssn_stat_if #(.NUM_HOSTS(NUM_HOSTS)) stat_bus ();
+
+  rlb_ssn_ctl_if #(.NUM_HOSTS(NUM_HOSTS)) ctl_bus ();
+
+  rlb_ssn_ctrl #(
+      .BUS_WIDTH(BUS_WIDTH),
+      .NUM_HOSTS(NUM_HOSTS),
+      .HOST_IN_LANES(HOST_IN_LANES),
+      .HOST_OUT_LANES(HOST_OUT_LANES),
+      .MAX_PACKET_BITS(MAX_PACKET_BITS),
+      .NETWORK_LATENCY(NETWORK_LATENCY)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ssn_active(ssn_active),
+      .done(done),
+      .pass(pass),
+      .fail(fail),
+      .cfg(cfg_bus.ctrl),
+      .stat(stat_bus.ctrl),
+      .ctl(ctl_bus.ctrl)
+  );
+
+  // Drive the interfaces from the free inputs
+  assign cfg_bus.session = session;
+  assign stat_bus.apb_start = apb_start;
+  assign stat_bus.apb_abort = apb_abort;
+  assign ctl_bus.capture = capture;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    assign cfg_bus.host[h] = host[h];
+    always_comb begin
+      stat_bus.host_result[h] = '0;
+      stat_bus.host_result[h].finished = finished[h];
+      stat_bus.host_result[h].fail = host_fail[h];
+    end
+  end
+
+  // Start from reset
+  logic initialized = 1'b0;
+
+  always_ff @(posedge clk) initialized <= 1'b1;
+
+  always_comb if (!initialized) assume (!rst_n);
+
+  // Load the shadow as the register file does, at the end of shadow_load
+  logic         previous_reset;
+  logic         previous_load;
+  session_cfg_t previous_session;
+  host_cfg_t    previous_host    [NUM_HOSTS];
+
+  always_ff @(posedge clk) begin
+    previous_reset <= !rst_n;
+    previous_load <= cfg_bus.shadow_load;
+    previous_session <= session;
+    previous_host <= host;
+  end
+
+  always_comb begin
+    if (initialized && !previous_reset && !previous_load) begin
+      shadow_session_stable : assume (session == previous_session);
+      shadow_host_stable : assume (host == previous_host);
+    end
+  end
+
+  // Keep the two factors of the capture-window product small
+  // A solver cannot match two multipliers of full width in the time that CI allows,
+  // so the product is proved for packets of up to 31 bits and up to 7 capture packets.
+  always_comb begin
+    packet_bits_small : assume (int'(session.packet_bits) < 32);
+    capture_packets_small : assume (int'(session.capture_packets) < 8);
+  end
+
+  // Recompute the start check from the specification's causes
+  logic [CFG_ERROR_WIDTH-1:0] causes;
+
+  always_comb begin
+    int   packet_length;
+    int   window;
+    logic any_active;
+    packet_length = int'(session.packet_bits);
+    window = 2 * int'(session.settle) + int'(session.pulses) + 2;
+    any_active = 1'b0;
+    causes = '0;
+    causes[ERR_PACKET_BITS] = packet_length < BUS_WIDTH || packet_length > MAX_PACKET_BITS;
+    causes[ERR_SHIFT_LENGTH] = session.shift_length == '0 ||
+        int'(session.shift_length) > MAX_SHIFT_LENGTH;
+    causes[ERR_PATTERNS] = session.patterns == '0 || int'(session.patterns) > MAX_PATTERNS;
+    causes[ERR_SETTLE] = session.settle == '0;
+    causes[ERR_PULSES] = session.pulses == '0 || int'(session.pulses) > MAX_PULSES;
+    causes[ERR_WINDOW] = (int'(session.capture_packets) + 1) * packet_length < window * BUS_WIDTH;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      logic h_active;
+      int   h_low;
+      int   h_high;
+      h_active = host[h].mode == MODE_UNLOAD || host[h].mode == MODE_COMPARE;
+      h_low = int'(host[h].offset);
+      h_high = h_low + slice_bits(host[h]);
+      any_active = any_active || h_active;
+      if (host[h].mode == MODE_RESERVED) causes[ERR_MODE] = 1'b1;
+      if (h_active && h_high > packet_length) causes[ERR_SLICE_END] = 1'b1;
+      if (h_active && (host[h].in_bits == '0 || int'(host[h].in_bits) > lane(
+              HOST_IN_LANES, h
+          ) || host[h].out_bits == '0 || int'(host[h].out_bits) > lane(
+              HOST_OUT_LANES, h
+          )))
+        causes[ERR_LANES] = 1'b1;
+      for (int g = 0; g < NUM_HOSTS; g++) begin
+        logic g_active;
+        int   g_low;
+        int   g_high;
+        g_active = host[g].mode == MODE_UNLOAD || host[g].mode == MODE_COMPARE;
+        g_low = int'(host[g].offset);
+        g_high = g_low + slice_bits(host[g]);
+        if (g != h && h_active && g_active && host[h].mode == MODE_UNLOAD && h_low < g_high &&
+            g_low < h_high)
+          causes[ERR_OVERLAP] = 1'b1;
+      end
+    end
+    causes[ERR_NO_HOST] = !any_active;
+  end
+
+  // Follow the requests and the abort drain
+  logic                    abort_q;
+  logic                    start_q;
+  logic [DECIDE_DELAY-1:0] check_line;
+  logic                    draining;
+  logic [ DRAIN_WIDTH-1:0] drain_count;
+  logic                    refused_q;
+  logic                    acting;
+  logic                    busy;
+
+  assign busy   = stat_bus.status.busy;
+  assign acting = abort_q && busy && !draining;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      start_q <= 1'b0;
+      check_line <= '0;
+      draining <= 1'b0;
+      drain_count <= '0;
+      refused_q <= 1'b0;
+    end else begin
+      abort_q <= apb_abort;
+      start_q <= apb_start;
+      check_line <= acting ? '0 : {check_line[DECIDE_DELAY-2:0], cfg_bus.shadow_load};
+      refused_q <= stat_bus.events[IRQ_CFG_ERR];
+      if (acting) begin
+        draining <= 1'b1;
+        drain_count <= DRAIN_WIDTH'(NETWORK_LATENCY);
+      end else if (draining) begin
+        if (drain_count == '0) draining <= 1'b0;
+        else drain_count <= drain_count - 1'b1;
+      end
+    end
+  end
+
+  // Check the start: a launch only for a legal configuration, and a refusal with its causes
+  always_comb begin
+    if (initialized && rst_n) begin
+      start_only_idle : assert (!cfg_bus.shadow_load || (start_q && !busy));
+      start_outcome :
+      assert (ctl_bus.start == (check_line[DECIDE_DELAY-1] && !acting && causes == '0));
+      refuse_outcome :
+      assert (stat_bus.events[IRQ_CFG_ERR] ==
+              (check_line[DECIDE_DELAY-1] && !acting && causes != '0));
+    end
+    if (initialized && rst_n && refused_q) begin
+      refuse_causes : assert (stat_bus.cfg_error == causes && done && fail && !busy);
+    end
+  end
+
+  // Check the abort: idle at once, and a drain of NETWORK_LATENCY cycles
+  always_comb begin
+    if (initialized && rst_n) begin
+      abort_strobe : assert (ctl_bus.abort_session == acting);
+      abort_idle :
+      assert (!draining || (!ssn_active && !done && !ctl_bus.start && !ctl_bus.marker));
+      drain_busy : assert (!(draining && drain_count != '0) || busy);
+      drain_no_start : assert (!(draining && drain_count != '0) || !cfg_bus.shadow_load);
+      drain_event : assert (stat_bus.events[IRQ_ABORT] == (draining && drain_count == 1));
+      drain_end : assert (!(draining && drain_count == '0) || (!busy && stat_bus.status.aborted));
+    end
+  end
+
+  // Tie the controller's state to the harness, so that induction needs no long trace
+  localparam int STATE_IDLE = 0;
+  localparam int STATE_CHECK = 1;
+  localparam int STATE_RUN = 3;
+  localparam int STATE_DRAIN = 4;
+
+  always_comb begin
+    if (initialized && rst_n) begin
+      lemma_busy : assert (busy == (int'(dut.state_q) != STATE_IDLE));
+      lemma_state : assert (int'(dut.state_q) <= STATE_DRAIN);
+      lemma_done : assert (!(done && busy));
+      lemma_active : assert (ssn_active == (int'(dut.state_q) == STATE_RUN));
+      lemma_check : assert ((int'(dut.state_q) == STATE_CHECK) == (check_line != '0));
+      lemma_check_one : assert ((check_line & (check_line - 1'b1)) == '0);
+      lemma_drain : assert ((int'(dut.state_q) == STATE_DRAIN) == (draining && drain_count != '0));
+      lemma_drain_count :
+      assert (!(draining && drain_count != '0) || int'(dut.drain_q) == int'(drain_count) - 1);
+    end
+  end
+
+  for (genvar k = 0; k < DECIDE_DELAY; k++) begin : g_step
+    always_comb begin
+      if (initialized && rst_n && check_line[k]) begin
+        lemma_step : assert (int'(dut.step_q) == k);
+      end
+    end
+  end
+
+endmodule

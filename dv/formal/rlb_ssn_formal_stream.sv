@@ -1,0 +1,456 @@
+// Streaming-scan node stream proof harness
+
+module rlb_ssn_formal_stream
+  import rlb_ssn_pkg::*;
+#(
+    parameter int BUS_WIDTH = 8,
+    parameter int MAX_PACKET_BITS = 16,
+    parameter int IN_LANES = 2,
+    parameter int OUT_LANES = 2,
+    parameter int NUM_HOSTS = 2,
+    localparam int INDEX_WIDTH = $clog2(BUS_WIDTH)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input session_cfg_t                   session,
+    input host_cfg_t                      host,
+    input logic                           clear,
+    input logic                           start,
+    input logic                           abort,
+    input logic                           leave,
+    input logic         [  BUS_WIDTH-1:0] in_data,
+    input logic                           in_valid,
+    input logic                           in_marker,
+    input logic         [  MAX_LANES-1:0] out_bits,
+    input logic         [  MAX_LANES-1:0] out_bits_prev,
+    input logic                           pick,
+    input logic         [INDEX_WIDTH-1:0] pick_index
+);
+
+  localparam int LATENCY = HOST_LATENCY;
+  localparam int SLICE_WIDTH = IN_LANES + 2 * OUT_LANES;
+  localparam int POS_WIDTH = $clog2(MAX_PACKET_BITS + 2 * BUS_WIDTH + SLICE_WIDTH) + 1;
+  localparam int SLICE_INDEX_WIDTH = $clog2(SLICE_WIDTH);
+  localparam int CHECK_CYCLES = NUM_HOSTS + 2;
+  localparam int CHECK_WIDTH = $clog2(CHECK_CYCLES + 1);
+
+  typedef logic [BUS_WIDTH-1:0] word_t;
+  typedef logic [POS_WIDTH-1:0] pos_t;
+
+  localparam pos_t BUS_STEP = pos_t'(BUS_WIDTH);
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_CHECK,
+    PHASE_RUN,
+    PHASE_DRAIN
+  } phase_e;
+
+  rlb_ssn_cfg_if #(.NUM_HOSTS(1)) cfg_bus ();
+
+  rlb_ssn_ctl_if #(.NUM_HOSTS(1)) ctl_bus ();
+
+  rlb_ssn_bus_if #(.BUS_WIDTH(BUS_WIDTH)) bus_in ();
+
+  rlb_ssn_bus_if #(.BUS_WIDTH(BUS_WIDTH)) bus_out ();
+
+  rlb_ssn_scan_if scan_bus ();
+
+  rlb_ssn_node #(
+      .HOST_INDEX(0),
+      .BUS_WIDTH(BUS_WIDTH),
+      .MAX_PACKET_BITS(MAX_PACKET_BITS),
+      .IN_LANES(IN_LANES),
+      .OUT_LANES(OUT_LANES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_bus.host_side),
+      .ctl(ctl_bus.host_side),
+      .bus_in(bus_in.sink),
+      .bus_out(bus_out.source),
+      .scan(scan_bus.node)
+  );
+
+  // Drive the interfaces from the free inputs
+  assign cfg_bus.session = session;
+  assign cfg_bus.host[0] = host;
+  assign cfg_bus.shadow_load = clear;
+
+  assign ctl_bus.clear = clear;
+  assign ctl_bus.start = start;
+  assign ctl_bus.abort_session = abort;
+  assign ctl_bus.marker = 1'b0;
+  assign ctl_bus.capture = '0;
+
+  assign scan_bus.out_bits = out_bits;
+  assign scan_bus.out_bits_prev = out_bits_prev;
+
+  assign bus_in.data = in_data;
+  assign bus_in.valid = in_valid;
+  assign bus_in.marker = in_marker;
+
+  // Follow the controller's session phase
+  logic                     armed_q;
+  phase_e                   phase_q = PHASE_IDLE;
+  logic   [CHECK_WIDTH-1:0] check_count_q;
+  logic                     decide;
+
+  assign decide = phase_q == PHASE_CHECK && check_count_q == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q <= PHASE_IDLE;
+      check_count_q <= '0;
+    end else begin
+      unique case (phase_q)
+        PHASE_IDLE: begin
+          if (clear) begin
+            phase_q <= PHASE_CHECK;
+            check_count_q <= CHECK_WIDTH'(CHECK_CYCLES - 1);
+          end
+        end
+        PHASE_CHECK: begin
+          check_count_q <= check_count_q - CHECK_WIDTH'(check_count_q != '0);
+          if (abort) phase_q <= PHASE_DRAIN;
+          else if (start) phase_q <= PHASE_RUN;
+          else if (decide) phase_q <= PHASE_IDLE;
+        end
+        PHASE_RUN: begin
+          if (abort) phase_q <= PHASE_DRAIN;
+          else if (leave) phase_q <= PHASE_IDLE;
+        end
+        PHASE_DRAIN: begin
+          if (leave) phase_q <= PHASE_IDLE;
+        end
+        default: phase_q <= PHASE_IDLE;
+      endcase
+    end
+  end
+
+  // Keep the previous cycle
+  logic         previous_valid = 1'b0;
+  logic         previous_reset;
+  logic         previous_clear;
+  session_cfg_t previous_session;
+  host_cfg_t    previous_host;
+
+  always_ff @(posedge clk) begin
+    previous_valid <= 1'b1;
+    previous_reset <= !rst_n;
+    previous_clear <= clear;
+    previous_session <= session;
+    previous_host <= host;
+  end
+
+  // Hold the shadow except at its load and at reset
+  always_comb begin
+    if (previous_valid && !previous_reset && !previous_clear) begin
+      shadow_session_stable : assume (session == previous_session);
+      shadow_host_stable : assume (host == previous_host);
+    end
+    if (previous_valid && previous_reset) begin
+      shadow_session_reset : assume (session == '0);
+      shadow_host_reset : assume (host == '0);
+    end
+  end
+
+  // Count the cycles since the shadow last changed
+  logic [1:0] stable_q = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) stable_q <= '0;
+    else if (stable_q != 2'd2) stable_q <= stable_q + 1'b1;
+  end
+
+  // Pulse ctl as the controller does, at least two cycles after the shadow load
+  always_comb begin
+    start_settled : assume (!start || stable_q == 2'd2);
+    clear_when_idle : assume (!clear || phase_q == PHASE_IDLE);
+    start_at_decision : assume (!start || decide);
+    abort_when_busy : assume (!abort || phase_q == PHASE_CHECK || phase_q == PHASE_RUN);
+    start_not_aborted : assume (!(start && abort));
+    leave_after_finish : assume (!(leave && phase_q == PHASE_RUN) || !armed_q);
+  end
+
+  // Start only a configuration that the check accepts
+  // Positions are kept at the harness's own narrow width, which the packet
+  // length assumed at start bounds.
+  pos_t slice_length;
+  pos_t packet_length;
+  pos_t offset;
+  pos_t slice_last;
+  pos_t out_length;
+  logic active;
+  logic unload;
+
+  assign slice_length = pos_t'(slice_bits(host));
+  assign packet_length = pos_t'(session.packet_bits);
+  assign offset = pos_t'(host.offset);
+  assign out_length = pos_t'(host.out_bits);
+  assign slice_last = offset + slice_length - 1'b1;
+  assign active = host.mode == MODE_UNLOAD || host.mode == MODE_COMPARE;
+  assign unload = host.mode == MODE_UNLOAD;
+
+  always_comb begin
+    if (start) begin
+      mode_known : assume (host.mode != MODE_RESERVED);
+      packet_legal :
+      assume (int'(session.packet_bits) >= BUS_WIDTH && int'(session.packet_bits) <= MAX_PACKET_BITS);
+      slice_inside :
+      assume (!active || int'(host.offset) + slice_bits(host) <= int'(session.packet_bits));
+      in_lanes_legal : assume (!active || (host.in_bits != '0 && int'(host.in_bits) <= IN_LANES));
+      out_lanes_legal :
+      assume (!active || (host.out_bits != '0 && int'(host.out_bits) <= OUT_LANES));
+      shift_length_legal :
+      assume (session.shift_length != '0 && int'(session.shift_length) <= MAX_SHIFT_LENGTH);
+      patterns_legal : assume (session.patterns != '0 && int'(session.patterns) <= MAX_PATTERNS);
+      settle_legal : assume (session.settle != '0);
+      pulses_legal : assume (session.pulses != '0 && int'(session.pulses) <= MAX_PULSES);
+    end
+  end
+
+  // Start from reset
+  // The data flops of the unit, which have no reset, start from any value.
+  logic initialized = 1'b0;
+
+  always_comb if (!initialized) assume (!rst_n);
+
+  // Follow the session
+  // The end by the trailer is taken from the node, whose packet kinds the
+  // top-level tests compare with the reference model.
+  logic aligned_q;
+  logic take;
+  pos_t pos_q;
+
+  assign take = initialized && armed_q && !abort && in_valid && (aligned_q || in_marker);
+
+  always_ff @(posedge clk) begin
+    initialized <= 1'b1;
+    if (!rst_n || abort) begin
+      armed_q   <= 1'b0;
+      aligned_q <= 1'b0;
+    end else if (start) begin
+      armed_q   <= active;
+      aligned_q <= 1'b0;
+    end else begin
+      if (dut.finish) armed_q <= 1'b0;
+      if (armed_q && in_marker) aligned_q <= 1'b1;
+    end
+  end
+
+  // Count the packet position of each word taken, wrapping by one subtract
+  always_ff @(posedge clk) begin
+    if (start) begin
+      pos_q <= '0;
+    end else if (take) begin
+      pos_q <= (pos_q + BUS_STEP >= packet_length) ? pos_q + BUS_STEP - packet_length :
+          pos_q + BUS_STEP;
+    end
+  end
+
+  // Place every word bit in its packet
+  word_t out_region;
+  logic  slice_ends;
+
+  always_comb begin
+    slice_ends = 1'b0;
+    for (int index = 0; index < BUS_WIDTH; index++) begin
+      pos_t packet_bit;
+      packet_bit = pos_q + pos_t'(index);
+      if (packet_bit >= packet_length) packet_bit -= packet_length;
+      out_region[index] = take && unload && packet_bit >= offset &&
+          packet_bit < offset + out_length;
+      if (take && packet_bit == slice_last) slice_ends = 1'b1;
+    end
+  end
+
+  // Delay the words, their valid and marker and the bits that may change
+  // An abort clears the bits of the words seen in the two cycles before it.
+  word_t               data_line   [LATENCY];
+  word_t               region_line [LATENCY];
+  logic  [LATENCY-1:0] valid_line;
+  logic  [LATENCY-1:0] marker_line;
+  logic  [        2:0] filled = '0;
+
+  always_ff @(posedge clk) begin
+    data_line[0]   <= in_data;
+    region_line[0] <= out_region;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      data_line[stage]   <= data_line[stage-1];
+      region_line[stage] <= region_line[stage-1];
+    end
+    if (abort) begin
+      region_line[1] <= '0;
+      region_line[2] <= '0;
+    end
+    if (!rst_n) begin
+      valid_line  <= '0;
+      marker_line <= '0;
+    end else begin
+      valid_line  <= {valid_line[LATENCY-2:0], in_valid};
+      marker_line <= {marker_line[LATENCY-2:0], in_marker};
+    end
+    if (filled != 3'(LATENCY)) filled <= filled + 1'b1;
+  end
+
+  // Check the fixed latency of valid and marker, and the bits outside the out bits
+  always_comb begin
+    if (filled == 3'(LATENCY)) begin
+      valid_latency : assert (bus_out.valid == valid_line[LATENCY-1]);
+      marker_latency : assert (bus_out.marker == marker_line[LATENCY-1]);
+      outside_unchanged :
+      assert (!valid_line[LATENCY-1] ||
+              ((bus_out.data ^ data_line[LATENCY-1]) & ~region_line[LATENCY-1]) == '0);
+    end
+  end
+
+  // Check that the node counts the words and hands over each slice
+  logic ends_q = 1'b0;
+  logic initialized_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    ends_q <= slice_ends && rst_n;
+    initialized_q <= initialized;
+  end
+
+  always_comb begin
+    if (initialized_q && !previous_reset) begin
+      words_taken : assert (dut.take == take);
+      slice_handed : assert (scan_bus.slice_valid == ends_q);
+    end
+  end
+
+  // Track one picked slice bit to its place in the slice
+  logic                         tracking_q = 1'b0;
+  logic                         value_q;
+  logic [SLICE_INDEX_WIDTH-1:0] lane_q;
+  pos_t                         remaining_q;
+  logic                         handed_q = 1'b0;
+  pos_t                         pick_bit;
+  pos_t                         remaining;
+  logic                         picked;
+  logic                         due;
+
+  always_comb begin
+    pick_bit = pos_q + pos_t'(pick_index);
+    if (pick_bit >= packet_length) pick_bit -= packet_length;
+    picked = take && !tracking_q && !handed_q && pick && pos_t'(pick_index) < BUS_STEP &&
+        pick_bit >= offset && pick_bit <= slice_last;
+    remaining = picked ? pos_t'(pick_index) + slice_last - pick_bit : remaining_q;
+    due = take && (picked || tracking_q) && remaining < BUS_STEP;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      tracking_q <= 1'b0;
+      handed_q   <= 1'b0;
+    end else begin
+      if (picked) begin
+        value_q <= in_data[pick_index];
+        lane_q  <= SLICE_INDEX_WIDTH'(pick_bit - offset);
+      end
+      if (due) begin
+        tracking_q <= 1'b0;
+      end else if (picked) begin
+        tracking_q  <= 1'b1;
+        remaining_q <= remaining - BUS_STEP;
+      end else if (take && tracking_q) begin
+        remaining_q <= remaining_q - BUS_STEP;
+      end
+      if (!armed_q || dut.finish) tracking_q <= 1'b0;
+      handed_q <= due;
+    end
+  end
+
+  always_comb begin
+    if (handed_q) begin
+      slice_taken : assert (scan_bus.slice_valid && scan_bus.slice[lane_q] == value_q);
+    end
+  end
+
+  // Tie the node's position, runs and slice buffer to the harness
+  // These lemmas restate the node's own encoding of the position, so that
+  // induction needs no trace back to the start of the session.
+  localparam int NUM_WIDTH = $clog2(MAX_PACKET_BITS + SLICE_WIDTH + BUS_WIDTH) + 2;
+  localparam int FUNNEL_SHIFT_WIDTH = $clog2(SLICE_WIDTH + BUS_WIDTH);
+
+  typedef logic signed [NUM_WIDTH-1:0] num_t;
+
+  num_t num_pos;
+  num_t num_next;
+  num_t num_offset;
+  num_t num_packet;
+  num_t num_slice;
+  num_t num_bus;
+  pos_t next_pos;
+
+  assign next_pos = (pos_q + BUS_STEP >= packet_length) ? pos_q + BUS_STEP - packet_length :
+      pos_q + BUS_STEP;
+  assign num_pos = num_t'(pos_q);
+  assign num_next = num_t'(next_pos);
+  assign num_offset = num_t'(offset);
+  assign num_packet = num_t'(packet_length);
+  assign num_slice = num_t'(slice_length);
+  assign num_bus = num_t'(BUS_WIDTH);
+
+  always_comb begin
+    if (initialized && !previous_reset) begin
+      lemma_armed : assert (armed_q == dut.armed_q && aligned_q == dut.aligned_q);
+    end
+    if (initialized && !previous_reset && !previous_clear) begin
+      lemma_session : assert (dut.session_q == dut.session_d);
+    end
+    if (initialized && armed_q) begin
+      lemma_config :
+      assert (phase_q == PHASE_RUN && active && int'(session.packet_bits) >= BUS_WIDTH &&
+              int'(session.packet_bits) <= MAX_PACKET_BITS &&
+              int'(host.offset) + slice_bits(
+          host
+      ) <= int'(session.packet_bits) && host.in_bits != '0 && int'(host.in_bits) <= IN_LANES &&
+          host.out_bits != '0 && int'(host.out_bits) <= OUT_LANES && pos_q < packet_length);
+      lemma_track :
+      assert (!tracking_q || (offset + pos_t'(lane_q) < pos_q && pos_q <= slice_last &&
+                              remaining_q == slice_last - pos_q));
+      lemma_ahead :
+      assert (dut.ahead_q.pos == num_next && dut.ahead_q.a_first == num_next - num_offset &&
+              dut.ahead_q.a_limit == num_next + num_bus - num_offset &&
+              dut.ahead_q.b_limit == num_next + num_bus - num_offset - num_packet &&
+              dut.ahead_q.a_base == num_offset - num_next &&
+              dut.ahead_q.b_base == num_offset + num_packet - num_next);
+      lemma_runs :
+      assert (dut.runs_q.a_limit == num_pos + num_bus - num_offset &&
+              dut.runs_q.b_limit == num_pos + num_bus - num_offset - num_packet &&
+              dut.runs_q.a_base == num_offset - num_pos &&
+              dut.runs_q.b_base == num_offset + num_packet - num_pos &&
+              dut.runs_q.a_complete == (num_pos - num_offset < num_slice &&
+                                        num_pos + num_bus - num_offset >= num_slice) &&
+              dut.runs_q.b_complete == (num_pos + num_bus - num_offset - num_packet >= num_slice) &&
+              dut.runs_q.a_shift ==
+              FUNNEL_SHIFT_WIDTH'(num_offset - num_pos + num_t'(SLICE_WIDTH)) &&
+              dut.runs_q.b_shift ==
+              FUNNEL_SHIFT_WIDTH'(num_offset + num_packet - num_pos + num_t'(SLICE_WIDTH)));
+    end
+    if (initialized && tracking_q) begin
+      lemma_tracking : assert (armed_q);
+    end
+    if (tracking_q) begin
+      lemma_buffer : assert (dut.buffer_q[lane_q] == value_q);
+    end
+  end
+
+  for (genvar index = 0; index < SLICE_WIDTH; index++) begin : g_mask
+    always_comb begin
+      if (initialized && armed_q) begin
+        lemma_masks :
+        assert (dut.runs_q.a_mask[index] == (num_t'(index) < num_slice &&
+                                              num_t'(index) >= num_pos - num_offset &&
+                                              num_t'(index) < num_pos + num_bus - num_offset) &&
+                dut.runs_q.b_mask[index] == (num_t'(index) < num_slice &&
+                                              num_t'(index) < num_pos + num_bus - num_offset -
+                                              num_packet));
+      end
+    end
+  end
+
+endmodule
