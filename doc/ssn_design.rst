@@ -73,8 +73,8 @@ Interfaces
        ``host_result[h]`` copied from the hosts by the top
    * - ``rlb_ssn_ctl_if``
      - ctrl to hosts and input stage
-     - ``clear``, ``start``, ``marker``, ``abort``, and ``capture[h]`` back,
-       copied from the hosts by the top
+     - ``clear``, ``start``, ``marker``, ``abort_session``, and ``capture[h]``
+       back, copied from the hosts by the top
    * - ``rlb_ssn_bus_if``
      - one bus link
      - ``data``, ``valid``, ``marker``, all from flops

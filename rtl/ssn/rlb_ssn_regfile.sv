@@ -76,6 +76,7 @@ module rlb_ssn_regfile
   localparam int SETTLE_LSB = 0;
   localparam int PULSES_LSB = 8;
   localparam int MODE_LSB = 0;
+  localparam int MODE_WIDTH = $bits(mode_e);
   localparam int IN_BITS_LSB = 8;
   localparam int OUT_BITS_LSB = 16;
   localparam int IN_LANES_LSB = 0;
@@ -91,6 +92,13 @@ module rlb_ssn_regfile
       HOP_STAGES, NUM_HOSTS
   ));
   localparam logic [WORD_WIDTH-1:0] LATENCY_VALUE = WORD_WIDTH'(NETWORK_LATENCY);
+
+  // Keep the bytes of a register word whose strobe is low
+  function automatic logic [WORD_WIDTH-1:0] merge_bytes(input logic [WORD_WIDTH-1:0] held,
+                                                        input logic [WORD_WIDTH-1:0] written,
+                                                        input logic [WORD_WIDTH-1:0] strobes);
+    return (held & ~strobes) | (written & strobes);
+  endfunction
 
   // HOST_BUILD word of host h
   function automatic logic [WORD_WIDTH-1:0] host_build_word(input int h);
@@ -281,29 +289,32 @@ module rlb_ssn_regfile
 
   // Merge written bytes into the staged session fields
   always_comb begin
+    // Bits outside the fields are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WORD_WIDTH-1:0] word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    word = '0;
     staging_next = staging;
     if (write_ok && hit.packet_bits) begin
-      staging_next.packet_bits = (staging.packet_bits & ~byte_mask[0+:PACKET_BITS_WIDTH]) |
-          write_bits[0+:PACKET_BITS_WIDTH];
+      word = merge_bytes(WORD_WIDTH'(staging.packet_bits), wdata_q, byte_mask);
+      staging_next.packet_bits = word[0+:PACKET_BITS_WIDTH];
     end
     if (write_ok && hit.shift_length) begin
-      staging_next.shift_length = (staging.shift_length & ~byte_mask[0+:SHIFT_LENGTH_WIDTH]) |
-          write_bits[0+:SHIFT_LENGTH_WIDTH];
+      word = merge_bytes(WORD_WIDTH'(staging.shift_length), wdata_q, byte_mask);
+      staging_next.shift_length = word[0+:SHIFT_LENGTH_WIDTH];
     end
     if (write_ok && hit.capture_packets) begin
-      staging_next.capture_packets =
-          (staging.capture_packets & ~byte_mask[0+:CAPTURE_PACKETS_WIDTH]) |
-          write_bits[0+:CAPTURE_PACKETS_WIDTH];
+      word = merge_bytes(WORD_WIDTH'(staging.capture_packets), wdata_q, byte_mask);
+      staging_next.capture_packets = word[0+:CAPTURE_PACKETS_WIDTH];
     end
     if (write_ok && hit.patterns) begin
-      staging_next.patterns = (staging.patterns & ~byte_mask[0+:PATTERNS_WIDTH]) |
-          write_bits[0+:PATTERNS_WIDTH];
+      word = merge_bytes(WORD_WIDTH'(staging.patterns), wdata_q, byte_mask);
+      staging_next.patterns = word[0+:PATTERNS_WIDTH];
     end
     if (write_ok && hit.capture) begin
-      staging_next.settle = (staging.settle & ~byte_mask[SETTLE_LSB+:SETTLE_WIDTH]) |
-          write_bits[SETTLE_LSB+:SETTLE_WIDTH];
-      staging_next.pulses = (staging.pulses & ~byte_mask[PULSES_LSB+:PULSES_WIDTH]) |
-          write_bits[PULSES_LSB+:PULSES_WIDTH];
+      word = merge_bytes(capture_view, wdata_q, byte_mask);
+      staging_next.settle = word[SETTLE_LSB+:SETTLE_WIDTH];
+      staging_next.pulses = word[PULSES_LSB+:PULSES_WIDTH];
     end
   end
 
@@ -324,20 +335,21 @@ module rlb_ssn_regfile
 
     // Merge written bytes into the staged host fields
     always_comb begin
+      // Bits outside the fields are not read
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [WORD_WIDTH-1:0] word;
+      /* verilator lint_on UNUSEDSIGNAL */
+      word = '0;
       host_staging_next[h] = host_staging[h];
       if (write_ok && hit.host_cfg[h]) begin
-        host_staging_next[h].mode = mode_e'((host_staging[h].mode & ~byte_mask[MODE_LSB+:2]) |
-            write_bits[MODE_LSB+:2]);
-        host_staging_next[h].in_bits =
-            (host_staging[h].in_bits & ~byte_mask[IN_BITS_LSB+:LANE_COUNT_WIDTH]) |
-            write_bits[IN_BITS_LSB+:LANE_COUNT_WIDTH];
-        host_staging_next[h].out_bits =
-            (host_staging[h].out_bits & ~byte_mask[OUT_BITS_LSB+:LANE_COUNT_WIDTH]) |
-            write_bits[OUT_BITS_LSB+:LANE_COUNT_WIDTH];
+        word = merge_bytes(host_cfg_view[h], wdata_q, byte_mask);
+        host_staging_next[h].mode = mode_e'(word[MODE_LSB+:MODE_WIDTH]);
+        host_staging_next[h].in_bits = word[IN_BITS_LSB+:LANE_COUNT_WIDTH];
+        host_staging_next[h].out_bits = word[OUT_BITS_LSB+:LANE_COUNT_WIDTH];
       end
       if (write_ok && hit.host_offset[h]) begin
-        host_staging_next[h].offset = (host_staging[h].offset & ~byte_mask[0+:OFFSET_WIDTH]) |
-            write_bits[0+:OFFSET_WIDTH];
+        word = merge_bytes(host_offset_view[h], wdata_q, byte_mask);
+        host_staging_next[h].offset = word[0+:OFFSET_WIDTH];
       end
     end
 
@@ -353,7 +365,7 @@ module rlb_ssn_regfile
 
     always_comb begin
       host_cfg_view[h] = '0;
-      host_cfg_view[h][MODE_LSB+:2] = host_staging[h].mode;
+      host_cfg_view[h][MODE_LSB+:MODE_WIDTH] = host_staging[h].mode;
       host_cfg_view[h][IN_BITS_LSB+:LANE_COUNT_WIDTH] = host_staging[h].in_bits;
       host_cfg_view[h][OUT_BITS_LSB+:LANE_COUNT_WIDTH] = host_staging[h].out_bits;
     end
@@ -378,7 +390,7 @@ module rlb_ssn_regfile
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_events;
       if (write_ok && hit.irq_enable) begin
-        irq_enable <= (irq_enable & ~byte_mask[IRQ_WIDTH-1:0]) | write_bits[IRQ_WIDTH-1:0];
+        irq_enable <= IRQ_WIDTH'(merge_bytes(WORD_WIDTH'(irq_enable), wdata_q, byte_mask));
       end
       irq_q <= |(irq_status & irq_enable);
     end

@@ -120,8 +120,7 @@ module rlb_ssn_scan
   assign taking = scan.slice_valid && running_q && !ctl.abort_session;
   assign shift_take = taking && scan.kind == KIND_SHIFT;
   assign trailer_take = taking && scan.kind == KIND_TRAILER;
-  assign compare_take = taking && host_compare && scan.kind != KIND_CAPTURE
-      && sample_any_q && !sample_first_load_q;
+  assign compare_take = taking && host_compare && scan.kind != KIND_CAPTURE && !sample_first_load_q;
 
   assign expected_bits = out_lanes_t'(scan.slice >> in_bits);
   assign mask_bits = out_lanes_t'(scan.slice >> mask_offset_q);
