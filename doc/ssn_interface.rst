@@ -224,7 +224,9 @@ cycle (``pready`` high). ``pslverr`` is valid in the completion cycle. The first
 access cycle is the access's *decision cycle*: a write takes effect at the end
 of it, and a read returns the value that the register holds during it. A setup
 cycle in the decision cycle of an open access breaks the protocol and is
-ignored, and the open access completes as addressed.
+ignored, and the open access completes as addressed, with the write data and
+strobes of its own setup cycle. In the completion cycle that follows, the
+master can drive either the ignored request or the open access's own.
 
 An access is refused with ``pslverr`` high, and a refused write changes
 nothing, in these cases:

@@ -69,42 +69,68 @@ module rlb_ssn_apb_checker
   endfunction
 
   logic        setup;
+  logic        start;
   logic        stray;
   logic        waiting;
   logic        writing;
   logic [23:0] request;
   logic [15:0] word_address;
-  logic [15:0] open_address;
+  logic        decision_model_q;
+  logic [23:0] open_request_q;
+  logic [15:0] open_address_q;
+  logic        open_write_q;
+  logic [31:0] open_wdata_q;
+  logic [ 3:0] open_strb_q;
+  logic        open_write;
   logic        irq_pending;
   logic        ctrl_write;
   logic        refused_write;
   logic        read_done_q;
 
-  // Tell a setup phase from one inside the decision cycle of an open access
-  // The specification has the slave ignore the second kind, so the master properties
-  // allow it and the open access is followed through its captured request.
-  assign setup = psel && !penable && !decision;
-  assign stray = psel && !penable && decision;
+  // Tell a setup that starts an access from a stray one
+  // A setup in the decision cycle of an open access is ignored and the open access
+  // completes as addressed. The properties therefore follow their own model of the
+  // decision cycles and their own copy of the request taken at the setup that started it.
+  assign setup = psel && !penable;
+  assign start = setup && !decision_model_q;
+  assign stray = setup && decision_model_q;
   assign waiting = psel && penable && !pready;
-  assign writing = (setup || waiting) && pwrite;
+  assign writing = (start || waiting) && pwrite;
   assign request = {paddr, pwrite, pstrb, pprot};
   assign word_address = {paddr[15:2], 2'b00};
-  assign open_address = {captured_address, 2'b00};
   assign irq_pending = |(irq_status & irq_enable);
-  assign ctrl_write = decision && captured_write && open_address == REG_CTRL;
-  assign refused_write = decision && captured_write && (!is_mapped(
-      open_address
-  ) || (busy && is_guarded(
-      open_address
-  )));
 
+  // Follow the decision cycles
+  always_ff @(posedge clk) decision_model_q <= rst_n && start;
+
+  // Capture the request at the setup of each access
   always_ff @(posedge clk) begin
-    read_done_q <= rst_n && decision && !captured_write;
+    if (start) begin
+      open_request_q <= request;
+      open_address_q <= word_address;
+      open_write_q <= pwrite;
+      open_wdata_q <= pwdata;
+      open_strb_q <= pstrb;
+    end
   end
 
+  // Mark the completion of a read
+  always_ff @(posedge clk) read_done_q <= rst_n && decision_model_q && !open_write_q;
+
+  // Decode the open access in its decision cycle
+  assign open_write = decision_model_q && open_write_q;
+  assign ctrl_write = open_write && open_address_q == REG_CTRL;
+  assign refused_write = open_write && (!is_mapped(
+      open_address_q
+  ) || (busy && is_guarded(
+      open_address_q
+  )));
+
   // Master: setup is followed by an access phase
+  // A stray setup is accepted in place of the first access cycle, and the access phase
+  // must then follow it.
   m_access_follows_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && (penable || stray));
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable || stray);
 
   // Master: penable only inside a selected transfer
   m_enable_with_select :
@@ -115,12 +141,23 @@ module rlb_ssn_apb_checker
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable);
 
   // Master: request held from setup to completion
+  // A stray setup may carry any request, because the block ignores all of it. The
+  // completion cycle after it may hold that request or bring back the open access's own,
+  // and nothing else.
   m_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(request) || stray);
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> $stable(request) || stray);
 
   m_request_held :
   assert property (@(posedge clk) disable iff (!rst_n) waiting |=> $stable(request));
 
+  m_request_after_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) stray |=> $stable(
+      request
+  ) && $stable(
+      pwdata
+  ) || request == open_request_q && (!open_write_q || pwdata == open_wdata_q));
+
+  // Master: write data held from setup to completion
   m_wdata_stable :
   assert property (@(posedge clk) disable iff (!rst_n) writing |=> $stable(pwdata) || stray);
 
@@ -133,27 +170,27 @@ module rlb_ssn_apb_checker
 
   // Slave: exactly one wait state
   s_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> !pready ##1 pready);
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !pready ##1 pready);
 
   s_ready_after_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(rst_n && decision));
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(rst_n && decision_model_q));
 
   // Slave: response idle from the cycle after a reset cycle
   s_idle_after_reset :
   assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && prdata == '0 && !irq);
 
-  // Register file: request captured at setup and decided in the access phase
+  // Register file: decision cycles as the bus starts them, with the request captured
+  // A stray setup therefore opens no access.
+  r_decision_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) decision == decision_model_q);
+
   r_request_captured :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> decision &&
-      captured_address == paddr[15:2] && captured_write == pwrite && captured_wdata == pwdata &&
-      captured_strb == pstrb);
+  assert property (@(posedge clk) disable iff (!rst_n) decision_model_q |-> decision &&
+      captured_address == open_address_q[15:2] && captured_write == open_write_q &&
+      captured_wdata == open_wdata_q && captured_strb == open_strb_q);
 
   r_decision_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) decision |-> psel && !pready);
-
-  // Register file: a stray setup opens no access
-  r_stray_ignored :
-  assert property (@(posedge clk) disable iff (!rst_n) stray |=> !decision);
 
   // Register file: read data only in an accepted read completion
   r_rdata_zero_idle :
@@ -162,36 +199,32 @@ module rlb_ssn_apb_checker
 
   // Register file: unmapped addresses refused, mapped reads accepted
   r_unmapped_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !is_mapped(
+  assert property (@(posedge clk) disable iff (!rst_n) start && !is_mapped(
       word_address
   ) |=> ##1 pslverr);
 
   r_mapped_read_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !pwrite && is_mapped(
+  assert property (@(posedge clk) disable iff (!rst_n) start && !pwrite && is_mapped(
       word_address
   ) |=> ##1 !pslverr);
 
   // Register file: configuration writes refused while busy, other mapped writes accepted
   r_busy_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_guarded(
-      word_address
-  ) ##1 busy |=> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) open_write && busy && is_guarded(
+      open_address_q
+  ) |=> pslverr);
 
   r_mapped_write_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite && is_mapped(
-      word_address
-  ) ##1 !(busy && is_guarded(
-      word_address
-  )) |=> !pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) open_write && !refused_write |=> !pslverr);
 
   // Register file: ID reads the block identifier
   r_id_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup && !pwrite && word_address == REG_ID |=> ##1 prdata == ID_VALUE);
+      start && !pwrite && word_address == REG_ID |=> ##1 prdata == ID_VALUE);
 
   r_build_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup && !pwrite && word_address == REG_BUILD |=> ##1 prdata == BUILD_EXPECTED);
+      start && !pwrite && word_address == REG_BUILD |=> ##1 prdata == BUILD_EXPECTED);
 
   // Register file: a refused write leaves the staging and IRQ_ENABLE alone
   r_refused_write_quiet :
@@ -207,11 +240,11 @@ module rlb_ssn_apb_checker
 
   r_start_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_write && captured_strb[0] && captured_wdata[CTRL_START] |-> apb_start);
+      ctrl_write && open_strb_q[0] && open_wdata_q[CTRL_START] |-> apb_start);
 
   r_abort_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_write && captured_strb[0] && captured_wdata[CTRL_ABORT] |-> apb_abort);
+      ctrl_write && open_strb_q[0] && open_wdata_q[CTRL_ABORT] |-> apb_abort);
 
   // Register file: an event sets its bit even against a W1C at the same edge
   r_event_wins :
@@ -255,9 +288,9 @@ module rlb_ssn_apb_checker
     always_ff @(posedge clk) begin
       staging_q <= host_staging[h];
       shadow_q <= host_shadow[h];
-      write_q <= !rst_n || (decision && captured_write && !busy &&
-          open_address >= REG_HOST_BASE + 16'(16 * h) &&
-          open_address < REG_HOST_BASE + 16'(16 * h + 8));
+      write_q <= !rst_n || (open_write && !busy &&
+          open_address_q >= REG_HOST_BASE + 16'(16 * h) &&
+          open_address_q < REG_HOST_BASE + 16'(16 * h + 8));
       load_q <= !rst_n || shadow_load;
     end
 
