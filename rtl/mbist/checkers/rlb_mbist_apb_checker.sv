@@ -284,11 +284,11 @@ module rlb_mbist_apb_checker
       word_address
   ) ##1
       !(lock && is_locked(
-      word_address
+      open_address_q
   )) && !(busy && is_guarded(
-      word_address
+      open_address_q
   )) && !(!repair_rst_n && is_repair(
-      word_address
+      open_address_q
   )) |=> !pslverr);
 
   // Register file: log head words read zero while the log is empty
