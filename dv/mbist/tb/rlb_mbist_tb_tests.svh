@@ -108,6 +108,7 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
       "chain_writes": test_chain_writes();
       "commit_read": test_commit_read();
       "setup_in_access": test_setup_in_access();
+      "setup_in_session": test_setup_in_session();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -1977,6 +1978,94 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     end
 
     note("a session after the broken accesses");
+    run_session(0);
+  endtask
+
+  // Drive one open access with a setup of another register in its decision cycle, then read
+  // both registers back. The decision must fall inside or outside the session as asked.
+  task intrude(bit [15:0] open_addr, bit open_write, bit [31:0] data, bit [15:0] intruder_addr,
+               bit intruder_write, bit want_busy);
+    apb_txn t;
+    apb_txn intruder = new();
+    bit [31:0] value;
+    wait_apb_idle();
+    intruder.addr = intruder_addr;
+    intruder.write = intruder_write;
+    t = post(open_addr, open_write, data, vif.cycle + 4);
+    t.intruder = intruder;
+    while (!t.complete) wait_cycles(1);
+    note($sformatf("open %s of 0x%03h data 0x%08h decided in %0d (busy %0d, LOCK %0d), slverr %0d, intruding %s of 0x%03h ignored",
+                   access_name(open_write), open_addr, data, t.decision, busy(t.decision), lock,
+                   t.slverr, access_name(intruder_write), intruder_addr));
+    if (busy(t.decision) != want_busy) begin
+      error($sformatf("open access to 0x%03h decided in %0d, outside the planned busy state %0d",
+                      open_addr, t.decision, want_busy));
+    end
+
+    // Check both registers and the session state against the mirror and the model
+    wait_cycles(2);
+    read(intruder_addr, value);
+    read(open_addr, value);
+    read(ADDR_CTRL, value);
+    read(ADDR_STATUS, value);
+    read(ADDR_IRQ_STATUS, value);
+    read(ADDR_IRQ_ENABLE, value);
+    read(ADDR_LOG_COUNT, value);
+  endtask
+
+  // Setup phases inside open accesses that are refused for a busy block or for LOCK, accepted
+  // while a session runs, and reads in a session. Each intruding setup addresses a register
+  // with other refusal rules than the open access, and a write that it made would show in
+  // the mirror or in the model's session.
+  task test_setup_in_session();
+    session_rec s;
+    write(ADDR_IRQ_ENABLE, 32'h30);
+    write(ADDR_PAUSE_CYCLES, 32'h55);
+    short_algo();
+    early_faults(2);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h3);
+
+    note("APB session: accepted, busy-refused and read accesses");
+    start(0, s);
+    wait_until(s.b + 10);
+    intrude(ADDR_CTRL, 1, 32'h0000_0001, ADDR_SESSION_CFG, 1, 1);
+    intrude(ADDR_SESSION_CFG, 1, 32'h0000_003F, ADDR_IRQ_ENABLE, 1, 1);
+    intrude(ADDR_ALGO + 16'h8, 1, 32'h0000_0001, ADDR_LOG_POP, 1, 1);
+    intrude(ADDR_PAUSE_CYCLES, 1, 32'h0000_0010, ADDR_IRQ_STATUS, 1, 1);
+    intrude(ADDR_REPAIR + 16'h4, 1, 32'h8000_0003, ADDR_CTRL, 1, 1);
+    intrude(ADDR_IRQ_ENABLE, 1, 32'h0000_0031, ADDR_REPAIR, 1, 1);
+    intrude(ADDR_IRQ_STATUS, 1, 32'h0000_0010, ADDR_BACKGROUND, 1, 1);
+    intrude(16'h00C, 1, 32'h0000_0003, ADDR_IRQ_ENABLE, 1, 1);
+    intrude(ADDR_STATUS, 0, 32'h0000_0002, ADDR_CTRL, 1, 1);
+    intrude(ADDR_MEM + 16'h4, 0, 32'h0000_0001, ADDR_LOG_POP, 1, 1);
+    intrude(ADDR_REPAIR, 0, 32'h0000_003F, ADDR_IRQ_ENABLE, 1, 1);
+    intrude(ADDR_LOG_HEAD0, 0, 32'h0000_0000, 16'h008, 0, 1);
+    intrude(ADDR_IRQ_ENABLE, 0, 32'h0000_0001, ADDR_ALGO, 1, 1);
+    if (vif.cycle >= s.e) error("the session ended before the last intruded access");
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("LOCK set: locked writes with other targets intruding while idle");
+    write(ADDR_CTRL, 32'h100);
+    intrude(ADDR_SESSION_CFG, 1, 32'h0000_003F, ADDR_IRQ_ENABLE, 1, 0);
+    intrude(ADDR_CTRL, 1, 32'h0000_0011, ADDR_IRQ_ENABLE, 1, 0);
+    intrude(ADDR_IRQ_ENABLE, 1, 32'h0000_0031, ADDR_CTRL, 1, 0);
+
+    note("LOCK set: sm_start session with locked, busy and read accesses");
+    start(1, s);
+    wait_until(s.b + 10);
+    intrude(ADDR_CTRL, 1, 32'h0000_0002, ADDR_IRQ_ENABLE, 1, 1);
+    intrude(ADDR_BACKGROUND, 1, 32'h0000_0001, ADDR_LOG_POP, 1, 1);
+    intrude(ADDR_IRQ_STATUS, 1, 32'h0000_0003, ADDR_CTRL, 1, 1);
+    intrude(ADDR_CTRL, 0, 32'h0000_0002, ADDR_PAUSE_CYCLES, 1, 1);
+    if (vif.cycle >= s.e) error("the session ended before the last intruded access");
+    wait_until(s.e + 2);
+    readback(s);
+
+    note("rst_n clears LOCK, then a session after the broken accesses");
+    wait_apb_idle();
+    reset_pulse(vif.cycle + 2, 3);
+    wait_cycles(6);
     run_session(0);
   endtask
 endclass

@@ -91,6 +91,7 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
       "soak_long": test_soak(500);
       "cfg_fields": test_cfg_fields(200);
       "apb_stray": test_apb_stray();
+      "reads_busy": test_reads_busy();
       "cover_abort_drain": test_cover_abort_drain();
       "cover_reset_drain": test_cover_reset_drain();
       "cover_setup_in_access": test_cover_setup_in_access();
@@ -2552,6 +2553,122 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
       if (n % 10 == 9) read_all();
     end
     read_all();
+  endtask
+
+  // Every register that read_all reads, in random order
+  function void shuffled_reads(ref bit [15:0] addrs[$]);
+    addrs = '{REG_ID, REG_BUILD, REG_LATENCY, REG_CTRL, REG_STATUS, REG_CFG_ERROR, REG_PROGRESS,
+              REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PACKET_BITS, REG_SHIFT_LENGTH,
+              REG_CAPTURE_PACKETS, REG_PATTERNS, REG_CAPTURE, 16'h00C, 16'h03C, 16'hFFFC,
+              REG_HOST_BASE + 16'(16 * build.num_hosts),
+              REG_RESULT_BASE + 16'(32 * build.num_hosts)};
+    for (int h = 0; h < build.num_hosts; h++) begin
+      for (int k = 0; k < 16; k += 4) addrs.push_back(REG_HOST_BASE + 16'(16 * h + k));
+      for (int k = 0; k < 32; k += 4) addrs.push_back(REG_RESULT_BASE + 16'(32 * h + k));
+    end
+    addrs.shuffle();
+  endfunction
+
+  // Place a read at decision cycle d with random strobes and write data
+  function apb_txn post_read(bit [15:0] addr, longint d);
+    apb_txn t = post(addr, 0, $urandom, d);
+    t.strb = 4'($urandom);
+    return t;
+  endfunction
+
+  // Start a session with the staged configuration at a decision cycle of its own
+  task post_start(output longint r);
+    apb_txn t;
+    wait_apb_idle();
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    r = vif.cycle + 4;
+    t = post_ctrl(1, 0, r);
+    wait_txn(t);
+  endtask
+
+  // Reads decided while STATUS.BUSY is high, each checked against the prediction: at random
+  // cycles of running sessions, in the drain of an abort and in the check of a refused start
+  task test_reads_busy();
+    setup_t u = base_setup();
+    bit [15:0] pending[$];
+    apb_txn t;
+    longint r;
+    longint q;
+    int reads;
+    u.shift_length = 6;
+    u.patterns = 8;
+    size_cores(u.shift_length, 0);
+    configure(u);
+
+    note("reads at random cycles of running sessions");
+    shuffled_reads(pending);
+    reads = 0;
+    while (pending.size() > 0) begin
+      post_start(r);
+      wait_until(r + 2);
+      while (pending.size() > 0 && busy(vif.cycle)) begin
+        bit [15:0] addr = pending.pop_front();
+        t = post_read(addr, vif.cycle + 3 + longint'($urandom_range(12)));
+        wait_txn(t);
+        if (busy(t.decision) && !draining(t.decision)) reads++;
+        else pending.push_back(addr);
+      end
+      wait_session();
+      check_counts(sess);
+    end
+    note($sformatf("%0d reads decided in running sessions", reads));
+
+    note("reads in the drain of an abort");
+    shuffled_reads(pending);
+    reads = 0;
+    while (pending.size() > 0) begin
+      apb_txn drain_reads[$];
+      post_start(r);
+      q = r + 3 + longint'($urandom_range(40));
+      void'(post_ctrl(0, 1, q));
+      for (longint d = q + 3 + longint'($urandom_range(2)); d < q + 2 + latency;
+           d += 3 + longint'($urandom_range(1))) begin
+        if (pending.size() == 0) break;
+        drain_reads.push_back(post_read(pending.pop_front(), d));
+      end
+      wait_apb_idle();
+      if (sess.q != q) error($sformatf("abort of cycle %0d did not act", q));
+      foreach (drain_reads[i]) begin
+        if (!draining(drain_reads[i].decision)) begin
+          error($sformatf("read of 0x%03h decided in %0d, outside the drain of the abort of %0d",
+                          drain_reads[i].addr, drain_reads[i].decision, q));
+        end
+        reads++;
+      end
+      wait_session();
+    end
+    note($sformatf("%0d reads decided in drains", reads));
+
+    note("reads in the check of a refused start");
+    write(REG_PATTERNS, 0);
+    shuffled_reads(pending);
+    reads = 0;
+    while (pending.size() > 0) begin
+      longint d;
+      bit [15:0] addr = pending.pop_front();
+      wait_apb_idle();
+      next_stream = make_stream($urandom, mask_mode, valid_mode);
+      r = vif.cycle + 4;
+      d = r + 3 + longint'($urandom_range(build.num_hosts));
+      void'(post_ctrl(1, 0, r));
+      t = post_read(addr, d);
+      wait_txn(t);
+      if (!sess.refused || sess.r != r || !busy(d)) begin
+        error($sformatf("read of 0x%03h decided in %0d, outside the check of the start of %0d",
+                        addr, d, r));
+      end
+      reads++;
+      wait_session();
+    end
+    note($sformatf("%0d reads decided in refused starts' checks", reads));
+
+    configure(u);
+    session();
   endtask
 
   `include "rlb_ssn_tb_cover_tests.svh"
