@@ -1,6 +1,9 @@
 -f rtl/ssn/rlb_ssn_files.f
+dv/formal/rlb_ssn_formal_shadow.sv
 dv/formal/rlb_ssn_formal_count.sv
 dv/formal/rlb_ssn_formal_hop.sv
 dv/formal/rlb_ssn_formal_stream.sv
 dv/formal/rlb_ssn_formal_ctrl.sv
 dv/formal/rlb_ssn_formal_scan.sv
+dv/formal/rlb_ssn_formal_done.sv
+dv/formal/rlb_ssn_formal_regfile.sv

@@ -69,40 +69,19 @@ module rlb_ssn_formal_ctrl
     end
   end
 
-  // Start from reset
-  logic initialized = 1'b0;
+  // Hold the shadow as the register file does
+  logic initialized;
 
-  always_ff @(posedge clk) initialized <= 1'b1;
-
-  always_comb if (!initialized) assume (!rst_n);
-
-  // Load the shadow as the register file does, at the end of shadow_load
-  logic         previous_reset;
-  logic         previous_load;
-  session_cfg_t previous_session;
-  host_cfg_t    previous_host    [NUM_HOSTS];
-
-  always_ff @(posedge clk) begin
-    previous_reset <= !rst_n;
-    previous_load <= cfg_bus.shadow_load;
-    previous_session <= session;
-    previous_host <= host;
-  end
-
-  always_comb begin
-    if (initialized && !previous_reset && !previous_load) begin
-      shadow_session_stable : assume (session == previous_session);
-      shadow_host_stable : assume (host == previous_host);
-    end
-  end
-
-  // Keep the two factors of the capture-window product small
-  // A solver cannot match two multipliers of full width in the time that CI allows,
-  // so the product is proved for packets of up to 31 bits and up to 7 capture packets.
-  always_comb begin
-    packet_bits_small : assume (int'(session.packet_bits) < 32);
-    capture_packets_small : assume (int'(session.capture_packets) < 8);
-  end
+  rlb_ssn_formal_shadow #(
+      .NUM_HOSTS(NUM_HOSTS)
+  ) u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .shadow_load(cfg_bus.shadow_load),
+      .session(session),
+      .host(host),
+      .initialized(initialized)
+  );
 
   // Recompute the start check from the specification's causes
   logic [CFG_ERROR_WIDTH-1:0] causes;

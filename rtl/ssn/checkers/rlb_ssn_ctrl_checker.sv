@@ -108,6 +108,20 @@ module rlb_ssn_ctrl_checker
     end
   end
 
+  // Keep the session result of the last cycle
+  logic ending;
+  logic ending_fail_q;
+  logic pass_q;
+  logic fail_q;
+
+  assign ending = ssn_active && all_finished && !ctl_abort;
+
+  always_ff @(posedge clk) begin
+    ending_fail_q <= compare_fail;
+    pass_q <= pass;
+    fail_q <= fail;
+  end
+
   // Delay the accepted starts to their decision cycle
   logic [DECIDE_DELAY-1:0] start_pipe_q;
   logic decide_due;
@@ -270,6 +284,22 @@ module rlb_ssn_ctrl_checker
   a_session_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       session_end |-> events[IRQ_FAIL] == compare_fail);
+
+  a_end_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ending |-> session_end);
+
+  a_end_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ending |=> !busy && pass == !ending_fail_q && fail == ending_fail_q);
+
+  a_active_until_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssn_active && !all_finished && !ctl_abort |=> ssn_active);
+
+  // Result ports hold until the next accepted start
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && !start_win |=> done && pass == pass_q && fail == fail_q);
 
   // Progress
   a_progress_step :
