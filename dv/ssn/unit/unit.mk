@@ -7,6 +7,7 @@ SSN_UNIT_PARALLEL ?= 2
 SSN_UNIT_SEEDS ?= 1 2 3
 SSN_UNIT_TESTS ?= node_stream node_reset
 SSN_UNIT_TIMEOUT ?= 900
+CHECK_LOGS ?= build/logs
 SSN_UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(SSN_UNIT_JOBS) \
   --x-initial unique -CFLAGS -O1
 
@@ -24,6 +25,7 @@ SSN_NODE_GPARAMS_bw64 := BUS_WIDTH=64 IN_LANES=32 OUT_LANES=32 NUM_HOSTS=16 HOST
 
 # Repeater hop builds on a 13-bit bus: a plain connection, one stage and two stages
 SSN_HOP_SOURCES := rtl/ssn/rlb_ssn_pkg.sv rtl/ssn/rlb_ssn_bus_if.sv rtl/ssn/rlb_ssn_hop.sv \
+  rtl/ssn/checkers/rlb_ssn_hop_checker.sv \
   $(SSN_UNIT_DIR)/tb_ssn_hop.sv
 SSN_HOP_BUILDS := hop_s0 hop_s1 hop_s2
 SSN_HOP_GPARAMS_hop_s0 := BUS_WIDTH=13 STAGES=0
@@ -102,8 +104,8 @@ $(foreach b,$(SSN_HOP_BUILDS),$(eval $(call ssn_hop_run,$(b))))
 ssn-unit-summary:
 	@echo "host node unit runs"
 	@grep -h "^NODE_SUMMARY" $(foreach b,$(SSN_NODE_BUILDS),$(foreach t,$(SSN_UNIT_TESTS), \
-	  $(foreach s,$(SSN_UNIT_SEEDS),build/logs/ssn-unit-$(b)-$(t)-$(s).log))) \
+	  $(foreach s,$(SSN_UNIT_SEEDS),$(CHECK_LOGS)/ssn-unit-$(b)-$(t)-$(s).log))) \
 	  2>/dev/null || echo "no NODE_SUMMARY lines found"
 	@grep -h "^HOP_SUMMARY" $(foreach b,$(SSN_HOP_BUILDS),$(foreach t,$(SSN_HOP_TESTS), \
-	  $(foreach s,$(SSN_UNIT_SEEDS),build/logs/ssn-unit-$(b)-$(t)-$(s).log))) \
+	  $(foreach s,$(SSN_UNIT_SEEDS),$(CHECK_LOGS)/ssn-unit-$(b)-$(t)-$(s).log))) \
 	  2>/dev/null || echo "no HOP_SUMMARY lines found"

@@ -14,38 +14,57 @@ module rlb_ssn_hop_checker #(
     input logic                 out_marker
 );
 
-  if (STAGES == 0) begin : g_wire
-    // Check the straight connection
-    property p_connection;
-      @(posedge clk) disable iff (!rst_n) 1'b1 |-> out_valid == in_valid &&
-          out_marker == in_marker && (!in_valid || out_data == in_data);
-    endproperty
-    a_connection :
-    assert property (p_connection)
-    else $error("hop without stages changed the bus");
-  end else begin : g_stages
-    // Check valid and marker STAGES cycles later
-    property p_latency;
-      @(posedge clk) disable iff (!rst_n) 1'b1 |-> ##STAGES out_valid == $past(
-          in_valid, STAGES
-      ) && out_marker == $past(
-          in_marker, STAGES
-      );
-    endproperty
-    a_latency :
-    assert property (p_latency)
-    else $error("valid or marker not delayed by exactly STAGES cycles");
+  typedef logic [BUS_WIDTH-1:0] word_t;
 
-    // Check that a valid word arrives unchanged
-    property p_data;
-      @(posedge clk) disable iff (!rst_n) in_valid |-> ##STAGES out_data == $past(
-          in_data, STAGES
-      );
-    endproperty
-    a_data :
-    assert property (p_data)
-    else $error("word changed in the repeater stages");
+  word_t delayed_data;
+  logic  delayed_valid;
+  logic  delayed_marker;
+
+  // Delay the input by the hop's stages, losing the words of a reset cycle
+  if (STAGES == 0) begin : g_direct
+    assign delayed_data   = in_data;
+    assign delayed_valid  = in_valid;
+    assign delayed_marker = in_marker;
+  end else begin : g_delay
+    word_t              data_line_q   [STAGES];
+    logic  [STAGES-1:0] valid_line_q;
+    logic  [STAGES-1:0] marker_line_q;
+
+    always_ff @(posedge clk) begin
+      data_line_q[0] <= in_data;
+      for (int stage = 1; stage < STAGES; stage++) data_line_q[stage] <= data_line_q[stage-1];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_line_q  <= '0;
+        marker_line_q <= '0;
+      end else begin
+        valid_line_q  <= STAGES'({valid_line_q, in_valid});
+        marker_line_q <= STAGES'({marker_line_q, in_marker});
+      end
+    end
+
+    assign delayed_data   = data_line_q[STAGES-1];
+    assign delayed_valid  = valid_line_q[STAGES-1];
+    assign delayed_marker = marker_line_q[STAGES-1];
   end
+
+  // Check valid and marker after exactly STAGES cycles
+  property p_latency;
+    @(posedge clk) disable iff (!rst_n) out_valid == delayed_valid && out_marker == delayed_marker;
+  endproperty
+  a_latency :
+  assert property (p_latency)
+  else $error("valid or marker not delayed by exactly STAGES cycles");
+
+  // Check that a valid word arrives unchanged
+  property p_data;
+    @(posedge clk) disable iff (!rst_n) delayed_valid |-> out_data == delayed_data;
+  endproperty
+  a_data :
+  assert property (p_data)
+  else $error("word changed in the repeater stages");
 
 endmodule
 

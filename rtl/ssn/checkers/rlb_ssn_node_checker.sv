@@ -4,30 +4,30 @@ module rlb_ssn_node_checker #(
     parameter int BUS_WIDTH = 16,
     parameter int NUM_WIDTH = 12
 ) (
-    input logic                                                        clk,
-    input logic                                                        rst_n,
-    input logic                   [rlb_ssn_pkg::PACKET_BITS_WIDTH-1:0] packet_bits,
-    input logic                   [     rlb_ssn_pkg::OFFSET_WIDTH-1:0] offset,
-    input logic                   [ rlb_ssn_pkg::LANE_COUNT_WIDTH-1:0] out_bits,
-    input logic                                                        unload,
-    input logic                                                        ctl_start,
-    input logic                                                        ctl_abort,
-    input logic                   [                     BUS_WIDTH-1:0] in_data,
-    input logic                                                        in_valid,
-    input logic                                                        in_marker,
-    input logic                   [                     BUS_WIDTH-1:0] out_data,
-    input logic                                                        out_valid,
-    input logic                                                        out_marker,
-    input logic                                                        slice_valid,
-    input logic                                                        armed,
-    input logic                                                        take,
-    input logic                                                        a_complete,
-    input logic                                                        b_complete,
-    input logic signed            [                     NUM_WIDTH-1:0] position,
-    input logic                   [                     BUS_WIDTH-1:0] insert_a,
-    input logic                   [                     BUS_WIDTH-1:0] insert_b,
-    input rlb_ssn_pkg::host_cfg_t                                      host,
-    input logic                   [   rlb_ssn_pkg::MAX_SLICE_BITS-1:0] slice
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input logic                   [    rlb_ssn_pkg::PACKET_BITS_WIDTH-1:0] packet_bits,
+    input logic                   [   rlb_ssn_pkg::SHIFT_LENGTH_WIDTH-1:0] shift_length,
+    input logic                   [rlb_ssn_pkg::CAPTURE_PACKETS_WIDTH-1:0] capture_packets,
+    input logic                   [       rlb_ssn_pkg::PATTERNS_WIDTH-1:0] patterns,
+    input rlb_ssn_pkg::host_cfg_t                                          host,
+    input logic                                                            ctl_start,
+    input logic                                                            ctl_abort,
+    input logic                   [                         BUS_WIDTH-1:0] in_data,
+    input logic                                                            in_valid,
+    input logic                                                            in_marker,
+    input logic                   [                         BUS_WIDTH-1:0] out_data,
+    input logic                                                            out_valid,
+    input logic                                                            out_marker,
+    input logic                                                            slice_valid,
+    input logic                                                            armed,
+    input logic                                                            take,
+    input logic                                                            a_complete,
+    input logic                                                            b_complete,
+    input logic signed            [                         NUM_WIDTH-1:0] position,
+    input logic                   [                         BUS_WIDTH-1:0] insert_a,
+    input logic                   [                         BUS_WIDTH-1:0] insert_b,
+    input logic                   [       rlb_ssn_pkg::MAX_SLICE_BITS-1:0] slice
 );
 
   localparam int LATENCY = rlb_ssn_pkg::HOST_LATENCY;
@@ -36,17 +36,41 @@ module rlb_ssn_node_checker #(
   typedef logic [BUS_WIDTH-1:0] word_t;
   typedef logic [SLICE_LIMIT-1:0] slice_t;
 
+  // Session constants
   int     packet_length;
+  int     slice_length;
+  int     slice_last;
   int     out_start;
   int     out_end;
+  int     shift_packets;
+  int     period;
+  int     pattern_count;
+  logic   active;
+  logic   unload;
+
+  // Own session, alignment and packet count
+  logic   own_armed_q;
+  logic   own_aligned_q;
   int     own_position_q;
+  int     own_packet_q;
+  int     own_pattern_q;
+  int     next_packet;
+  int     next_pattern;
+  logic   current_shift_type;
+  logic   next_shift_type;
+  logic   current_trailer;
+  logic   next_trailer;
+  logic   own_take;
+  logic   own_finish;
+
+  // Bits that may change, and the words of the last four cycles
   word_t  out_region;
-  word_t  data_history_q  [LATENCY];
-  word_t  region_history_q[LATENCY];
+  word_t  data_history_q     [LATENCY];
+  word_t  region_history_q   [LATENCY];
   word_t  unchanged_bits;
   logic   inserting;
 
-  int     slice_length;
+  // Own slices
   slice_t slice_mask;
   slice_t own_buffer_q;
   slice_t own_buffer;
@@ -54,34 +78,92 @@ module rlb_ssn_node_checker #(
   slice_t own_slice;
   logic   own_end_q;
   logic   own_end;
-  logic   own_aligned_q;
 
   assign packet_length = int'(packet_bits);
   assign slice_length = rlb_ssn_pkg::slice_bits(host);
-  assign out_start = int'(offset);
-  assign out_end = int'(offset) + int'(out_bits);
+  assign slice_last = int'(host.offset) + slice_length - 1;
+  assign out_start = int'(host.offset);
+  assign out_end = int'(host.offset) + int'(host.out_bits);
+  assign shift_packets = int'(shift_length);
+  assign period = shift_packets + int'(capture_packets);
+  assign pattern_count = int'(patterns);
+  assign active = host.mode == rlb_ssn_pkg::MODE_UNLOAD || host.mode == rlb_ssn_pkg::MODE_COMPARE;
+  assign unload = host.mode == rlb_ssn_pkg::MODE_UNLOAD;
 
-  // Track the packet position of each word taken, on its own
+  // Classify a packet by its pattern and its place in the pattern
+  // Pattern P holds the final unload packets and the trailer at S.
+  function automatic logic shift_type(input int pattern, input int packet);
+    if (pattern < pattern_count) return packet < shift_packets;
+    return pattern == pattern_count && packet <= shift_packets;
+  endfunction
+
+  // Find the packet after the one in progress
+  always_comb begin
+    if (own_pattern_q < pattern_count && own_packet_q == period - 1) begin
+      next_packet  = 0;
+      next_pattern = own_pattern_q + 1;
+    end else begin
+      next_packet  = own_packet_q + 1;
+      next_pattern = own_pattern_q;
+    end
+    current_shift_type = shift_type(own_pattern_q, own_packet_q);
+    next_shift_type = shift_type(next_pattern, next_packet);
+    current_trailer = own_pattern_q == pattern_count && own_packet_q == shift_packets;
+    next_trailer = next_pattern == pattern_count && next_packet == shift_packets;
+  end
+
+  // Take every valid word from the session marker's slot on
+  assign own_take = own_armed_q && !ctl_abort && in_valid && (own_aligned_q || in_marker);
+
+  // Place each word bit in its packet
+  always_comb begin
+    own_finish = 1'b0;
+    for (int index = 0; index < BUS_WIDTH; index++) begin
+      int   packet_bit;
+      logic later;
+      packet_bit = own_position_q + index;
+      later = packet_bit >= packet_length;
+      if (later) packet_bit -= packet_length;
+      out_region[index] = own_take && unload && (later ? next_shift_type : current_shift_type) &&
+          packet_bit >= out_start && packet_bit < out_end;
+      if (own_take && packet_bit == slice_last && (later ? next_trailer : current_trailer)) begin
+        own_finish = 1'b1;
+      end
+    end
+  end
+
+  // Arm at start and stop after the trailer's slice or an abort
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl_abort) begin
+      own_armed_q   <= 1'b0;
+      own_aligned_q <= 1'b0;
+    end else if (ctl_start) begin
+      own_armed_q   <= active;
+      own_aligned_q <= 1'b0;
+    end else begin
+      if (own_finish) own_armed_q <= 1'b0;
+      if (own_armed_q && in_marker) own_aligned_q <= 1'b1;
+    end
+  end
+
+  // Count packet positions per word taken
   always_ff @(posedge clk) begin
     if (ctl_start) begin
       own_position_q <= 0;
-    end else if (take) begin
-      own_position_q <= (own_position_q + BUS_WIDTH >= packet_length) ?
-          own_position_q + BUS_WIDTH - packet_length : own_position_q + BUS_WIDTH;
+      own_packet_q   <= 0;
+      own_pattern_q  <= 0;
+    end else if (own_take) begin
+      if (own_position_q + BUS_WIDTH >= packet_length) begin
+        own_position_q <= own_position_q + BUS_WIDTH - packet_length;
+        own_packet_q   <= next_packet;
+        own_pattern_q  <= next_pattern;
+      end else begin
+        own_position_q <= own_position_q + BUS_WIDTH;
+      end
     end
   end
 
-  // Mark the word bits that may take out bits
-  always_comb begin
-    for (int index = 0; index < BUS_WIDTH; index++) begin
-      int packet_bit;
-      packet_bit = own_position_q + index;
-      if (packet_bit >= packet_length) packet_bit -= packet_length;
-      out_region[index] = take && unload && packet_bit >= out_start && packet_bit < out_end;
-    end
-  end
-
-  // Collect the slice bits of each packet from the words taken, on their own
+  // Collect the slice bits of each packet from the words taken
   always_comb begin
     own_buffer = own_buffer_q;
     own_slice = own_slice_q;
@@ -91,9 +173,9 @@ module rlb_ssn_node_checker #(
       int packet_bit;
       packet_bit = own_position_q + index;
       if (packet_bit >= packet_length) packet_bit -= packet_length;
-      if (take && packet_bit >= out_start && packet_bit < out_start + slice_length) begin
+      if (own_take && packet_bit >= out_start && packet_bit <= slice_last) begin
         own_buffer[packet_bit-out_start] = in_data[index];
-        if (packet_bit == out_start + slice_length - 1) begin
+        if (packet_bit == slice_last) begin
           own_end   = 1'b1;
           own_slice = own_buffer;
         end
@@ -108,19 +190,18 @@ module rlb_ssn_node_checker #(
     else own_end_q <= own_end;
   end
 
-  // Follow the alignment to the marker
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctl_abort || ctl_start) own_aligned_q <= 1'b0;
-    else if (armed && in_marker) own_aligned_q <= 1'b1;
-  end
-
   // Keep the words of the last four cycles
+  // An abort in cycle Q + 1 drops the bits of the words seen in Q - 1 and Q.
   always_ff @(posedge clk) begin
     data_history_q[0]   <= in_data;
     region_history_q[0] <= out_region;
     for (int stage = 1; stage < LATENCY; stage++) begin
       data_history_q[stage]   <= data_history_q[stage-1];
       region_history_q[stage] <= region_history_q[stage-1];
+    end
+    if (ctl_abort) begin
+      region_history_q[1] <= '0;
+      region_history_q[2] <= '0;
     end
   end
 
@@ -146,14 +227,14 @@ module rlb_ssn_node_checker #(
   assert property (p_marker_latency)
   else $error("bus_out.marker differs from bus_in.marker four cycles before");
 
-  // Check that only the out bits of an unload slice change
+  // Check that only the out bits of a shift-type packet's unload slice change
   property p_outside_unchanged;
     @(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY
         (unchanged_bits | region_history_q[LATENCY-1]) == '1;
   endproperty
   a_outside_unchanged :
   assert property (p_outside_unchanged)
-  else $error("word bit outside the out bits of an unload slice changed");
+  else $error("word bit outside the out bits of a shift-type unload slice changed");
 
   // Check that a word completes at most one slice
   property p_one_slice;
@@ -163,14 +244,13 @@ module rlb_ssn_node_checker #(
   assert property (p_one_slice)
   else $error("word completes a slice in both runs");
 
-  // Check that an armed node takes every valid word from the marker's on
+  // Check that the node takes exactly the valid words from the marker to the trailer's slice
   property p_take_rule;
-    @(posedge clk) disable iff (!rst_n)
-        take == (armed && !ctl_abort && in_valid && (own_aligned_q || in_marker));
+    @(posedge clk) disable iff (!rst_n) take == own_take;
   endproperty
   a_take_rule :
   assert property (p_take_rule)
-  else $error("node took a word other than a valid word from the marker on");
+  else $error("node took a word other than a valid word from the marker to the trailer's slice");
 
   // Check that a slice is handed over exactly after the word holding its last bit
   property p_slice_at_end;
@@ -238,9 +318,10 @@ bind rlb_ssn_node rlb_ssn_node_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .packet_bits(cfg.session.packet_bits),
-    .offset(cfg.host[HOST_INDEX].offset),
-    .out_bits(cfg.host[HOST_INDEX].out_bits),
-    .unload(cfg.host[HOST_INDEX].mode == MODE_UNLOAD),
+    .shift_length(cfg.session.shift_length),
+    .capture_packets(cfg.session.capture_packets),
+    .patterns(cfg.session.patterns),
+    .host(cfg.host[HOST_INDEX]),
     .ctl_start(ctl.start),
     .ctl_abort(ctl.abort_session),
     .in_data(bus_in.data),
@@ -257,6 +338,5 @@ bind rlb_ssn_node rlb_ssn_node_checker #(
     .position(ahead_q.pos),
     .insert_a(mask_a_q),
     .insert_b(mask_b_q),
-    .host(cfg.host[HOST_INDEX]),
     .slice(scan.slice)
 );
