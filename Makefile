@@ -7,6 +7,10 @@ YOSYS ?= yosys
 SLANG ?= slang
 CHECK := scripts/check.sh
 
+# Field of a test-list run named <build>/<test>/<seed>, and the name of its check
+run_field = $(word $(2),$(subst /, ,$(1)))
+run_check = $(1)-$(subst /,-,$(2))
+
 # Parameter sets: the shipped builds and the corners of every range. Lint and
 # elaboration read the behavioural RAM macro models, synthesis the platform macros.
 SIM_MODELS := -f rtl/rlb_sim_models.f
@@ -27,20 +31,49 @@ PARAMS_fold := +incdir+rtl -f rtl/rlb_files.f $(SIM_MODELS) -GNUM_CHAINS=100 -GM
 BUILDS := small large min max deep fold
 CHECKERS := -f rtl/checkers/rlb_checkers.f
 
-.PHONY: all ci checks lint elab test unit-test-parallel encode-check format results-reset summary clean \
-  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci checks coverage-after-test shared-libraries lint elab test encode-check format \
+  results-reset summary clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
+# Checks run side by side, one per core. A group of checks given alone as the goal runs
+# the same way, unless a job count is given.
+CI_JOBS ?= $(shell nproc)
+CI_GOALS := checks lint elab test coverage formal mutants lbist-mutants top-test unit-test \
+  mbist-% ssn-% formal-%
+ifeq ($(MAKELEVEL)$(filter-out $(CI_GOALS),$(or $(MAKECMDGOALS),all)),0)
+MAKEFLAGS += -j$(CI_JOBS) --output-sync=target
+endif
+
 # Run every check, record a build step that fails outside a check, then summarize
 ci: results-reset
-	@$(MAKE) --no-print-directory -k checks || echo "FAIL make-checks" >>build/results.txt
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target checks || \
+	  echo "FAIL make-checks" >>build/results.txt
 	@scripts/summary.sh
 
-checks: lint test elab coverage formal mutants
+# Start the groups with the longest builds first. Coverage reads the data that the
+# test runs leave, so it follows them.
+checks: test formal mutants lint elab coverage-after-test
+
+coverage-after-test: test
+	@$(MAKE) --no-print-directory coverage
 
 results-reset:
-	@mkdir -p build && rm -f build/results.txt
+	@mkdir -p build/logs && rm -f build/results.txt
+
+# Build the libraries that many checks link before those checks start, so that no two
+# checks build one at the same time. A library that does not build here fails each
+# check that links it.
+SHARED_LIBRARIES = $(MODEL_LIB) $(MODEL_SO) $(HEADER_LIB) $(MBIST_MODEL_LIB) $(MBIST_UNIT_VLT) \
+  $(SSN_MODEL_LIB) $(SSN_UNIT_VLT)
+
+shared-libraries:
+	@mkdir -p build/logs
+	@$(MAKE) --no-print-directory -k $(SHARED_LIBRARIES) >build/logs/shared-libraries.log 2>&1 || \
+	  echo "[make] a shared library did not build (build/logs/shared-libraries.log)"
+
+model-test galois-check encode-check mbist-model-test ssn-model-test ssn-unit-test ssn-top-test: \
+  shared-libraries
 
 summary:
 	@scripts/summary.sh
@@ -62,12 +95,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # Self-checking tests
-test: model-test unit-test-parallel top-test galois-check icarus-test-small encode-check mbist-test \
-  ssn-test
-
-# Build and run the unit testbenches side by side
-unit-test-parallel:
-	@$(MAKE) --no-print-directory -j$(TB_BUILD_JOBS) unit-test
+test: top-test mbist-test ssn-test unit-test model-test galois-check icarus-test-small encode-check
 
 # Encoding rate of random cubes through the decompressor
 encode-check:
@@ -91,7 +119,8 @@ include syn/syn.mk
 include syn/pnr.mk
 include dv/gate/gate.mk
 
-galois-check:
+# The galois check runs the unit and top-level testbenches that these targets build
+galois-check: unit-pattern_small unit-pattern_large top-build-small1 top-build-large8
 	@$(CHECK) galois-check $(PYTHON) scripts/galois_check.py
 
 # Verible formatting of the RTL

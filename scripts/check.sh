@@ -15,7 +15,6 @@ shift
 logs=${CHECK_LOGS:-build/logs}
 mkdir -p "$logs"
 log=$logs/$name.log
-echo "[check] $name"
 start=$(date +%s)
 if "$@" >"$log" 2>&1; then
   result=PASS
@@ -25,8 +24,11 @@ else
   result=FAIL
 fi
 echo "$result $name" >>build/results.txt
-echo "  $result in $(($(date +%s) - start)) s"
+
+# Print the report in one write, so that checks running side by side never mix lines
+report="[check] $name"$'\n'"  $result in $(($(date +%s) - start)) s"
 if [ "$result" != PASS ]; then
-  tail -n 15 "$log" | sed 's/^/  | /'
+  report+=$'\n'$(tail -n 15 "$log" | sed 's/^/  | /')
 fi
+printf '%s\n' "$report"
 exit 0

@@ -12,6 +12,13 @@ failed=$(grep -c '^FAIL ' "$results")
 known=$(grep -c '^KNOWN ' "$results")
 echo "---- check summary ----"
 grep -v '^PASS ' "$results" | sed 's/^/  /'
+
+# Count a check recorded twice as failed, because two runs of it share one log
+twice=$(awk '{print $2}' "$results" | sort | uniq -d)
+if [ -n "$twice" ]; then
+  echo "$twice" | sed 's/^/  recorded twice: /'
+  failed=$((failed + $(echo "$twice" | wc -l)))
+fi
 if [ "$known" -gt 0 ]; then
   echo "$known listed known issue(s) failed as expected (doc/known_issues.rst)"
 fi

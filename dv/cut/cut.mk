@@ -15,7 +15,7 @@ CUT_LONGEST_CHAIN := 13
 cut-netlist: $(CUT_NETLIST) $(CUT_CHAIN_MAP)
 
 # Map the core to simple gates named after kyupy's GSC180 cells
-$(CUT_NETLIST) $(CUT_BUILD)/cut_netlist.json: $(CUT_SOURCES) $(CUT_DIR)/rlb_cut_gates_map.v \
+$(CUT_NETLIST) $(CUT_BUILD)/cut_netlist.json &: $(CUT_SOURCES) $(CUT_DIR)/rlb_cut_gates_map.v \
   scripts/cut_netlist.ys
 	@mkdir -p $(CUT_BUILD)
 	env TMPDIR=/tmp timeout 600 $(YOSYS) -q -l $(CUT_BUILD)/netlist.log scripts/cut_netlist.ys
@@ -39,12 +39,12 @@ $(CUT_SESSION): $(CUT_NETLIST) $(CUT_CHAIN_MAP) $(MODEL_SO) scripts/faultsim.py
 	timeout 900 $(CUT_FAULTSIM) --sample -1 --session-out $@.tmp && mv $@.tmp $@
 
 # LBIST stuck-at coverage of every collapsed fault, and of a fixed sample for CI
-coverage-lbist: $(CUT_NETLIST) $(CUT_CHAIN_MAP) $(MODEL_SO)
+coverage-lbist: $(CUT_NETLIST) $(CUT_CHAIN_MAP) shared-libraries
 	@$(CHECK) coverage-lbist timeout 1800 $(CUT_FAULTSIM) --report $(CUT_BUILD)/coverage_lbist.txt \
 	  --undetected $(CUT_BUILD)/undetected_lbist.txt
 	@grep -h "coverage\|faults:" build/logs/coverage-lbist.log || true
 
-coverage-lbist-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) $(MODEL_SO)
+coverage-lbist-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) shared-libraries
 	@$(CHECK) coverage-lbist-sample timeout 900 $(CUT_FAULTSIM) --sample $(CUT_SAMPLE) \
 	  --report $(CUT_BUILD)/coverage_lbist_sample.txt --session-out $(CUT_SESSION) \
 	  --undetected $(CUT_BUILD)/undetected_lbist_sample.txt
@@ -54,11 +54,11 @@ coverage-lbist-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) $(MODEL_SO)
 TB_BUILDS += smallcut
 TB_PARAMS_smallcut := -f rtl/rlb_small.f $(TB_MODELS) -GLONGEST_CHAIN=$(CUT_LONGEST_CHAIN) -GDEMO_CUT=1
 
-# The sample run in test also writes the session file for the RTL tests. It runs inside
-# a check, so a failure is recorded and the tests still report.
+# The sample run in test also writes the session file for the tests of the CUT build. It
+# runs inside a check, so a failure is recorded and the tests still report.
 .PHONY: cut-session-check
 test: coverage-lbist-sample
-top-test: cut-session-check
+$(filter top-run/smallcut/%,$(addprefix top-run/,$(TB_RUNS))): cut-session-check
 
 cut-session-check: coverage-lbist-sample
 	@$(CHECK) cut-session sh -c 'test -s $(CUT_SESSION) && test $(CUT_SESSION) -nt $(CUT_NETLIST)'

@@ -24,7 +24,7 @@ coverage-topup: coverage-lbist
 
 # The same on the LBIST run's fixed fault sample, for CI
 # Reuse the sampled LBIST run of coverage-lbist-sample, which top-test runs first
-coverage-topup-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) $(MODEL_SO)
+coverage-topup-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) shared-libraries
 	@mkdir -p $(TOPUP_BUILD)
 	@test -s $(CUT_BUILD)/undetected_lbist_sample.txt || \
 	  $(MAKE) --no-print-directory coverage-lbist-sample
@@ -34,8 +34,9 @@ coverage-topup-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) $(MODEL_SO)
 	  --lbist-report $(CUT_BUILD)/coverage_lbist_sample.txt
 	@grep -h "LBIST:\|top-up:\|coverage of" build/logs/coverage-topup-sample.log || true
 
-# The cut_topup test reads the session of whichever top-up run came last
-top-test: topup-session-check
+# The cut_topup test reads the session of whichever top-up run came last. The sampled
+# top-up waits for the sampled LBIST run, which it reuses.
+$(filter top-run/smallcut/%,$(addprefix top-run/,$(TB_RUNS))): topup-session-check
 
-topup-session-check:
+topup-session-check: cut-session-check
 	@test -s $(TOPUP_SESSION) || $(MAKE) --no-print-directory coverage-topup-sample

@@ -2,7 +2,6 @@
 
 FORMAL_DIR := dv/formal
 FORMAL_BUILD ?= build/formal
-FORMAL_JOBS ?= $(shell nproc)
 FORMAL_TIMEOUT ?= 1500
 SBY ?= sby
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
@@ -10,11 +9,9 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Run every proof side by side; an empty set of proofs is a failure
-formal:
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@if [ -z "$(FORMAL_PROOFS)" ]; then \
-	  echo "FAIL formal-none" >>build/results.txt; echo "[formal] no proofs found"; exit 0; fi
-	@echo $(FORMAL_PROOFS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} sh -c \
-	  'out=$$($(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-{}); echo "$$out"'
+	  echo "FAIL formal-none" >>build/results.txt; echo "[formal] no proofs found"; fi
 
 # A proof passes only when sby ends with PASS; UNKNOWN, FAIL, ERROR and a time-out fail
 # A file with tasks runs each task in its own folder, $(FORMAL_BUILD)/<proof>_<task>, and

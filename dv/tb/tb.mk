@@ -2,14 +2,11 @@
 
 TB_DIR := dv/tb
 TB_LIST := dv/tests/cases/top_tests.list
-TB_BUILDS := small large small300 small1 large8 c16 c2048 c2048x1 fold4096
-TB_JOBS ?= $(shell nproc)
-TB_BUILD_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
-
+TB_BUILDS := large large8 c2048x1 c2048 small small300 small1 c16 fold4096
 TB_TIMEOUT ?= 600
 
 # Start every flop of the design from a random value drawn from the test's seed
-TB_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$2
+tb_random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Register header layer: compiled against the shipped header, read by the header test
 HEADER_DIR := dv/header
@@ -77,7 +74,7 @@ $(HEADER_LIB): $(HEADER_DIR)/rlb_header_dpi.c $(HEADER_INCLUDE)/rlb_regs.h
 	rm -f $@
 	ar rcs $@ $(HEADER_BUILD)/rlb_header_dpi.o
 
-.PHONY: top-test top-build $(addprefix tb-build-,$(TB_BUILDS))
+.PHONY: top-test top-build top-coverage-clean $(addprefix tb-build-,$(TB_BUILDS))
 
 top-build: $(addprefix build/tb_,$(addsuffix /Vtb_top,$(TB_BUILDS)))
 
@@ -91,15 +88,29 @@ build/tb_%/Vtb_top: $(TB_DEPS)
 	  >build/tb_$*/build.log 2>&1 || (tail -n 30 build/tb_$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: \($(TB_DIR)\|dv/cut\|$(HEADER_DIR)\)/' build/tb_$*/build.log
 
-# Run every line of the list: build, test, seed and an optional "known" marker
-# The libraries are built first so that the parallel builds never race on them.
-top-test:
-	@$(MAKE) --no-print-directory $(MODEL_LIB) $(HEADER_LIB)
-	@echo $(TB_BUILDS) | tr ' ' '\n' | xargs -P $(TB_BUILD_JOBS) -I{} sh -c \
-	  'out=$$($(CHECK) top-build-{} $(MAKE) --no-print-directory build/tb_{}/Vtb_top); echo "$$out"'
+# Build each testbench inside a check, so that a build error fails every test of the build
+top-build-%: shared-libraries
+	@$(CHECK) top-build-$* $(MAKE) --no-print-directory build/tb_$*/Vtb_top
+
+top-coverage-clean:
 	@mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/top-*.dat
-	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) | xargs -P $(TB_JOBS) -L 1 sh -c \
-	  'known=""; [ "$$3" = known ] && known=--known; \
-	  out=$$($(CHECK) $$known top-$$0-$$1-$$2 timeout $(TB_TIMEOUT) build/tb_$$0/Vtb_top \
-	  +test=$$1 +seed=$$2 $(TB_RANDOM_INIT) $(call coverage_file,top-$$0-$$1-$$2)); \
-	  echo $$out; grep -h "^PERIOD" build/logs/top-$$0-$$1-$$2.log || true'
+
+# One check per line of the list (build, test, seed and an optional "known" marker),
+# named top-run/<build>/<test>/<seed> and started as soon as its build is done
+TB_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "/" $$2 "/" $$3}' $(TB_LIST))
+TB_KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 == "known" \
+  {print $$1 "/" $$2 "/" $$3}' $(TB_LIST))
+
+$(foreach run,$(TB_RUNS),$(eval top-run/$(run): top-build-$(call run_field,$(run),1)))
+
+.PHONY: $(addprefix top-run/,$(TB_RUNS))
+
+$(addprefix top-run/,$(TB_RUNS)): top-run/%: top-coverage-clean
+	@$(CHECK) $(if $(filter $*,$(TB_KNOWN_RUNS)),--known) $(call run_check,top,$*) \
+	  timeout $(TB_TIMEOUT) build/tb_$(call run_field,$*,1)/Vtb_top +test=$(call run_field,$*,2) \
+	  +seed=$(call run_field,$*,3) $(call tb_random_init,$(call run_field,$*,3)) \
+	  $(call coverage_file,$(call run_check,top,$*))
+	@grep -h "^PERIOD" build/logs/$(call run_check,top,$*).log || true
+
+# Need the list, and start the builds first, longest first
+top-test: $(TB_LIST) $(addprefix top-build-,$(TB_BUILDS)) $(addprefix top-run/,$(TB_RUNS))

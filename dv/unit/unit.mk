@@ -60,7 +60,7 @@ build/unit_capture_%/Vtb: $(CAPTURE_SOURCES) $(MODEL_LIB) $(UNIT_DIR)/unit.vlt
 unit_known_flag = $(if $(filter $(1),$(UNIT_KNOWN)),--known)
 
 define unit_run
-unit-$(1): $(MODEL_LIB)
+unit-$(1): shared-libraries
 	@$(CHECK) unit-$(1)-build $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  build/unit_$(1)/Vtb
 	@mkdir -p $$(COVERAGE_DATA) && rm -f $$(COVERAGE_DATA)/unit-$(1)-*.dat

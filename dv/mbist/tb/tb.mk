@@ -3,13 +3,11 @@
 MBIST_TB_DIR := dv/mbist/tb
 MBIST_TB_LIST := dv/tests/cases/mbist_tests.list
 MBIST_TB_BUILD ?= build/mbist_tb
-MBIST_TB_BUILDS := small soc multi3 multi2
-MBIST_TB_JOBS ?= $(shell nproc)
-MBIST_TB_BUILD_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+MBIST_TB_BUILDS := soc multi3 small multi2
 MBIST_TB_TIMEOUT ?= 600
 
 # Start every flop of the design from a random value drawn from the test's seed
-MBIST_TB_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$2
+mbist_tb_random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Reference model package and library, as the model's make fragment names them
 MBIST_MODEL_PKG ?= dv/mbist/model/rlb_mbist_model_pkg.sv
@@ -44,7 +42,7 @@ MBIST_TB_PARAMS_multi2 := -f rtl/mbist/rlb_mbist_files.f -GNUM_MEMS=2 \
 MBIST_TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_mbist_top --build-jobs 2 \
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(MBIST_TB_DIR)
 
-.PHONY: mbist-top-test mbist-top-build mbist-tb-force
+.PHONY: mbist-top-test mbist-top-build mbist-tb-force mbist-coverage-clean
 .PRECIOUS: $(MBIST_TB_BUILD)/%/coverage.txt
 
 mbist-top-build: $(addprefix $(MBIST_TB_BUILD)/,$(addsuffix /Vtb_mbist_top,$(MBIST_TB_BUILDS)))
@@ -66,23 +64,32 @@ $(MBIST_TB_BUILD)/%/Vtb_mbist_top: $(MBIST_TB_DEPS) $(MBIST_TB_BUILD)/%/coverage
 	@! grep '%Warning[^:]*: $(MBIST_TB_DIR)/' $(MBIST_TB_BUILD)/$*/build.log
 	@touch $@
 
-# Run list rows from standard input (build, test, seed and an optional "known"
-# marker), each as the check $(1)-build-test-seed with the testbenches under $(2),
-# $(3) at a time, with the plusargs $(4), and show each run's pass lengths
-mbist_tb_run = xargs -P $(3) -L 1 sh -c \
-  'known=""; [ "$$3" = known ] && known=--known; \
-  out=$$($(CHECK) $$known $(1)-$$0-$$1-$$2 timeout $(MBIST_TB_TIMEOUT) \
-  $(2)/$$0/Vtb_mbist_top +test=$$1 +seed=$$2 +build=$$0 $(MBIST_TB_RANDOM_INIT) $(4)); \
-  echo "$$out"; grep -h "^PASS_CYCLES" build/logs/$(1)-$$0-$$1-$$2.log || true'
+# Build each testbench inside a check, so that a build error fails every test of the build
+mbist-build-%: shared-libraries
+	@$(CHECK) mbist-build-$* $(MAKE) --no-print-directory $(MBIST_TB_BUILD)/$*/Vtb_mbist_top
 
-# Build the model first, then the builds side by side (each compiles on two jobs), then
-# run every line of the list: build, test, seed and an optional "known" marker. Each
-# run leaves its coverage data under the name of its check.
-mbist-top-test:
-	@$(MAKE) --no-print-directory $(MBIST_MODEL_LIB)
-	@echo $(MBIST_TB_BUILDS) | tr ' ' '\n' | xargs -P $(MBIST_TB_BUILD_JOBS) -I{} sh -c \
-	  'out=$$($(CHECK) mbist-build-{} $(MAKE) --no-print-directory \
-	  $(MBIST_TB_BUILD)/{}/Vtb_mbist_top); echo "$$out"'
+mbist-coverage-clean:
 	@mkdir -p $(MBIST_COVERAGE_DATA) && rm -f $(MBIST_COVERAGE_DATA)/*.dat
-	@grep -v '^\s*\(#\|$$\)' $(MBIST_TB_LIST) | $(call mbist_tb_run,mbist,$(MBIST_TB_BUILD),$(MBIST_TB_JOBS),\
-	  $(call coverage_file,mbist-$$0-$$1-$$2,$(MBIST_COVERAGE_DATA)))
+
+# One check per line of the list (build, test, seed and an optional "known" marker),
+# named mbist-run/<build>/<test>/<seed> and started as soon as its build is done. Each
+# run leaves its coverage data under the name of its check and shows its pass lengths.
+MBIST_TB_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "/" $$2 "/" $$3}' $(MBIST_TB_LIST))
+MBIST_TB_KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 == "known" \
+  {print $$1 "/" $$2 "/" $$3}' $(MBIST_TB_LIST))
+
+$(foreach run,$(MBIST_TB_RUNS),$(eval mbist-run/$(run): mbist-build-$(call run_field,$(run),1)))
+
+.PHONY: $(addprefix mbist-run/,$(MBIST_TB_RUNS))
+
+$(addprefix mbist-run/,$(MBIST_TB_RUNS)): mbist-run/%: mbist-coverage-clean
+	@$(CHECK) $(if $(filter $*,$(MBIST_TB_KNOWN_RUNS)),--known) $(call run_check,mbist,$*) \
+	  timeout $(MBIST_TB_TIMEOUT) $(MBIST_TB_BUILD)/$(call run_field,$*,1)/Vtb_mbist_top \
+	  +test=$(call run_field,$*,2) +seed=$(call run_field,$*,3) +build=$(call run_field,$*,1) \
+	  $(call mbist_tb_random_init,$(call run_field,$*,3)) \
+	  $(call coverage_file,$(call run_check,mbist,$*),$(MBIST_COVERAGE_DATA))
+	@grep -h "^PASS_CYCLES" build/logs/$(call run_check,mbist,$*).log || true
+
+# Need the list, and start the builds first, longest first
+mbist-top-test: $(MBIST_TB_LIST) $(addprefix mbist-build-,$(MBIST_TB_BUILDS)) \
+  $(addprefix mbist-run/,$(MBIST_TB_RUNS))

@@ -3,7 +3,6 @@
 MBIST_UNIT_DIR := dv/mbist/unit
 MBIST_BUILD ?= build/mbist
 MBIST_UNIT_JOBS ?= 2
-MBIST_UNIT_PARALLEL ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MBIST_UNIT_SEED ?= 1
 MBIST_UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(MBIST_UNIT_JOBS) -O2 \
   --x-initial unique -CFLAGS -O1
@@ -33,9 +32,7 @@ MBIST_UNIT_KNOWN :=
   $(addprefix mbist-unit-,$(MBIST_BIRA_BUILDS))
 
 # Build and run the configurations side by side, then show the map counts
-mbist-unit-test:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(MBIST_UNIT_PARALLEL) \
-	  mbist-unit-all
+mbist-unit-test: mbist-unit-all
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) mbist-unit-maps
 
 mbist-unit-all: $(addprefix mbist-unit-,$(MBIST_BIRA_BUILDS))
@@ -66,7 +63,7 @@ $(MBIST_BUILD)/unit_bira_%/Vtb: $(MBIST_BIRA_SOURCES) $(MBIST_UNIT_VLT)
 mbist_unit_known_flag = $(if $(filter $(1),$(MBIST_UNIT_KNOWN)),--known)
 
 define mbist_unit_run
-mbist-unit-$(1):
+mbist-unit-$(1): shared-libraries
 	@$(CHECK) mbist-unit-$(1)-build $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(MBIST_BUILD)/unit_$(1)/Vtb
 	@$(foreach t,$(2),$(CHECK) $(call mbist_unit_known_flag,$(1)/$(t)) mbist-unit-$(1)-$(t) \

@@ -3,15 +3,14 @@
 SSN_TB_DIR := dv/ssn/tb
 SSN_TB_LIST := dv/tests/cases/ssn_tests.list
 SSN_TB_BUILD ?= build/ssn_tb
-SSN_TB_BUILDS := small soc odd wide c16
-SSN_TB_JOBS ?= $(shell nproc)
+SSN_TB_BUILDS := c16 soc odd small wide
 SSN_TB_TIMEOUT ?= 600
 CHECK ?= scripts/check.sh
 CHECK_LOGS ?= build/logs
 VERILATOR ?= verilator
 
 # Start every flop of the design from a random value drawn from the test's seed
-SSN_TB_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$$2
+ssn_tb_random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Reference model package and library, as the model's make fragment names them
 SSN_MODEL_PKG ?= dv/ssn/model/rlb_ssn_model_pkg.sv
@@ -82,23 +81,33 @@ $(SSN_TB_BUILD)/%/Vtb_ssn_top: $(SSN_TB_DEPS) $(SSN_TB_BUILD)/%/coverage.txt \
 	@! grep '%Warning[^:]*: $(SSN_TB_DIR)/' $(SSN_TB_BUILD)/$*/build.log
 	@touch $@
 
-# Run list rows from standard input (build, test, seed and an optional "known"
-# marker), each as the check ssn-build-test-seed, and show each run's measured lines.
-# Each run writes its coverage data under the name of its check, because a run without
-# a file name writes coverage.dat into the work tree.
-ssn_tb_run = xargs -P $(SSN_TB_JOBS) -L 1 sh -c \
-  'known=""; [ "$$3" = known ] && known=--known; \
-  out=$$($(CHECK) $$known ssn-$$0-$$1-$$2 timeout $(SSN_TB_TIMEOUT) \
-  $(SSN_TB_BUILD)/$$0/Vtb_ssn_top +test=$$1 +seed=$$2 +build=$$0 $(SSN_TB_RANDOM_INIT) \
-  $(call coverage_file,ssn-$$0-$$1-$$2,$(SSN_COVERAGE_DATA))); \
-  echo "$$out"; grep -h "^TARGET" $(CHECK_LOGS)/ssn-$$0-$$1-$$2.log || true'
+# Build each testbench inside a check, so that a build error fails every test of the build
+ssn-build-%: shared-libraries
+	@$(CHECK) ssn-build-$* $(MAKE) --no-print-directory $(SSN_TB_BUILD)/$*/Vtb_ssn_top
 
-# Build the model first, then each build in turn (each compiles on two jobs), then
-# run every line of the list
-ssn-top-test:
-	@$(MAKE) --no-print-directory $(SSN_MODEL_LIB)
-	@echo $(SSN_TB_BUILDS) | tr ' ' '\n' | xargs -P 1 -I{} sh -c \
-	  'out=$$($(CHECK) ssn-build-{} $(MAKE) --no-print-directory \
-	  $(SSN_TB_BUILD)/{}/Vtb_ssn_top); echo "$$out"'
+ssn-coverage-clean:
 	@mkdir -p $(SSN_COVERAGE_DATA) && rm -f $(SSN_COVERAGE_DATA)/*.dat
-	@grep -v '^\s*\(#\|$$\)' $(SSN_TB_LIST) | $(ssn_tb_run)
+
+# One check per line of the list (build, test, seed and an optional "known" marker),
+# named ssn-run/<build>/<test>/<seed> and started as soon as its build is done. Each
+# run writes its coverage data under the name of its check, because a run without a
+# file name writes coverage.dat into the work tree, and shows its measured lines.
+SSN_TB_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "/" $$2 "/" $$3}' $(SSN_TB_LIST))
+SSN_TB_KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 == "known" \
+  {print $$1 "/" $$2 "/" $$3}' $(SSN_TB_LIST))
+
+$(foreach run,$(SSN_TB_RUNS),$(eval ssn-run/$(run): ssn-build-$(call run_field,$(run),1)))
+
+.PHONY: ssn-coverage-clean $(addprefix ssn-run/,$(SSN_TB_RUNS))
+
+$(addprefix ssn-run/,$(SSN_TB_RUNS)): ssn-run/%: ssn-coverage-clean
+	@$(CHECK) $(if $(filter $*,$(SSN_TB_KNOWN_RUNS)),--known) $(call run_check,ssn,$*) \
+	  timeout $(SSN_TB_TIMEOUT) $(SSN_TB_BUILD)/$(call run_field,$*,1)/Vtb_ssn_top \
+	  +test=$(call run_field,$*,2) +seed=$(call run_field,$*,3) +build=$(call run_field,$*,1) \
+	  $(call ssn_tb_random_init,$(call run_field,$*,3)) \
+	  $(call coverage_file,$(call run_check,ssn,$*),$(SSN_COVERAGE_DATA))
+	@grep -h "^TARGET" $(CHECK_LOGS)/$(call run_check,ssn,$*).log || true
+
+# Need the list, and start the builds first, longest first
+ssn-top-test: $(SSN_TB_LIST) $(addprefix ssn-build-,$(SSN_TB_BUILDS)) \
+  $(addprefix ssn-run/,$(SSN_TB_RUNS))

@@ -3,7 +3,6 @@
 SSN_UNIT_DIR := dv/ssn/unit
 SSN_UNIT_BUILD ?= build/ssn_unit
 SSN_UNIT_JOBS ?= 2
-SSN_UNIT_PARALLEL ?= 2
 SSN_UNIT_SEEDS ?= 1 2 3
 SSN_UNIT_TESTS ?= node_stream node_reset
 SSN_UNIT_TIMEOUT ?= 900
@@ -39,10 +38,8 @@ SSN_UNIT_KNOWN :=
 .PHONY: ssn-unit-test ssn-unit-all ssn-unit-build ssn-unit-summary \
   $(addprefix ssn-unit-,$(SSN_NODE_BUILDS) $(SSN_HOP_BUILDS))
 
-# Build and run the configuration classes two at a time, then show the totals
-ssn-unit-test:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SSN_UNIT_PARALLEL) \
-	  ssn-unit-all
+# Build and run the configuration classes side by side, then show the totals
+ssn-unit-test: ssn-unit-all
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ssn-unit-summary
 
 ssn-unit-all: $(addprefix ssn-unit-,$(SSN_NODE_BUILDS) $(SSN_HOP_BUILDS))
@@ -78,7 +75,7 @@ $(SSN_UNIT_BUILD)/%/Vtb: $(SSN_NODE_SOURCES) $(SSN_UNIT_VLT)
 ssn_unit_known_flag = $(if $(filter $(1),$(SSN_UNIT_KNOWN)),--known)
 
 define ssn_unit_run
-ssn-unit-$(1):
+ssn-unit-$(1): shared-libraries
 	@$(CHECK) ssn-unit-$(1)-build $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(SSN_UNIT_BUILD)/$(1)/Vtb
 	@$(foreach t,$(SSN_UNIT_TESTS),$(foreach s,$(SSN_UNIT_SEEDS), \
@@ -88,7 +85,7 @@ ssn-unit-$(1):
 endef
 
 define ssn_hop_run
-ssn-unit-$(1):
+ssn-unit-$(1): shared-libraries
 	@$(CHECK) ssn-unit-$(1)-build $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(SSN_UNIT_BUILD)/$(1)/Vtb
 	@$(foreach t,$(SSN_HOP_TESTS),$(foreach s,$(SSN_UNIT_SEEDS), \
