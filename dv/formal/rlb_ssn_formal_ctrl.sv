@@ -24,64 +24,14 @@ module rlb_ssn_formal_ctrl
   localparam int DECIDE_DELAY = NUM_HOSTS + 2;
   localparam int DRAIN_WIDTH = $clog2(NETWORK_LATENCY + 2);
 
-  logic ssn_active;
-  logic done;
-  logic pass;
-  logic fail;
-
-  rlb_ssn_cfg_if #(.NUM_HOSTS(NUM_HOSTS)) cfg_bus ();
-
-  rlb_ssn_stat_if #(.NUM_HOSTS(NUM_HOSTS)) stat_bus ();
-
-  rlb_ssn_ctl_if #(.NUM_HOSTS(NUM_HOSTS)) ctl_bus ();
-
-  rlb_ssn_ctrl #(
+  rlb_ssn_formal_ctrl_unit #(
       .BUS_WIDTH(BUS_WIDTH),
       .NUM_HOSTS(NUM_HOSTS),
       .HOST_IN_LANES(HOST_IN_LANES),
       .HOST_OUT_LANES(HOST_OUT_LANES),
       .MAX_PACKET_BITS(MAX_PACKET_BITS),
       .NETWORK_LATENCY(NETWORK_LATENCY)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ssn_active(ssn_active),
-      .done(done),
-      .pass(pass),
-      .fail(fail),
-      .cfg(cfg_bus.ctrl),
-      .stat(stat_bus.ctrl),
-      .ctl(ctl_bus.ctrl)
-  );
-
-  // Drive the interfaces from the free inputs
-  assign cfg_bus.session = session;
-  assign stat_bus.apb_start = apb_start;
-  assign stat_bus.apb_abort = apb_abort;
-  assign ctl_bus.capture = capture;
-
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    assign cfg_bus.host[h] = host[h];
-    always_comb begin
-      stat_bus.host_result[h] = '0;
-      stat_bus.host_result[h].finished = finished[h];
-      stat_bus.host_result[h].fail = host_fail[h];
-    end
-  end
-
-  // Hold the shadow as the register file does
-  logic initialized;
-
-  rlb_ssn_formal_shadow #(
-      .NUM_HOSTS(NUM_HOSTS)
-  ) u_shadow (
-      .clk(clk),
-      .rst_n(rst_n),
-      .shadow_load(cfg_bus.shadow_load),
-      .session(session),
-      .host(host),
-      .initialized(initialized)
-  );
+  ) unit (.*);
 
   // Recompute the start check from the specification's causes
   logic [CFG_ERROR_WIDTH-1:0] causes;
@@ -142,7 +92,7 @@ module rlb_ssn_formal_ctrl
   logic                    acting;
   logic                    busy;
 
-  assign busy   = stat_bus.status.busy;
+  assign busy   = unit.stat_bus.status.busy;
   assign acting = abort_q && busy && !draining;
 
   always_ff @(posedge clk) begin
@@ -156,8 +106,8 @@ module rlb_ssn_formal_ctrl
     end else begin
       abort_q <= apb_abort;
       start_q <= apb_start;
-      check_line <= acting ? '0 : {check_line[DECIDE_DELAY-2:0], cfg_bus.shadow_load};
-      refused_q <= stat_bus.events[IRQ_CFG_ERR];
+      check_line <= acting ? '0 : {check_line[DECIDE_DELAY-2:0], unit.cfg_bus.shadow_load};
+      refused_q <= unit.stat_bus.events[IRQ_CFG_ERR];
       if (acting) begin
         draining <= 1'b1;
         drain_count <= DRAIN_WIDTH'(NETWORK_LATENCY);
@@ -170,29 +120,31 @@ module rlb_ssn_formal_ctrl
 
   // Check the start: a launch only for a legal configuration, and a refusal with its causes
   always_comb begin
-    if (initialized && rst_n) begin
-      start_only_idle : assert (!cfg_bus.shadow_load || (start_q && !busy));
+    if (unit.initialized && rst_n) begin
+      start_only_idle : assert (!unit.cfg_bus.shadow_load || (start_q && !busy));
       start_outcome :
-      assert (ctl_bus.start == (check_line[DECIDE_DELAY-1] && !acting && causes == '0));
+      assert (unit.ctl_bus.start == (check_line[DECIDE_DELAY-1] && !acting && causes == '0));
       refuse_outcome :
-      assert (stat_bus.events[IRQ_CFG_ERR] ==
+      assert (unit.stat_bus.events[IRQ_CFG_ERR] ==
               (check_line[DECIDE_DELAY-1] && !acting && causes != '0));
     end
-    if (initialized && rst_n && refused_q) begin
-      refuse_causes : assert (stat_bus.cfg_error == causes && done && fail && !busy);
+    if (unit.initialized && rst_n && refused_q) begin
+      refuse_causes : assert (unit.stat_bus.cfg_error == causes && unit.done && unit.fail && !busy);
     end
   end
 
   // Check the abort: idle at once, and a drain of NETWORK_LATENCY cycles
   always_comb begin
-    if (initialized && rst_n) begin
-      abort_strobe : assert (ctl_bus.abort_session == acting);
+    if (unit.initialized && rst_n) begin
+      abort_strobe : assert (unit.ctl_bus.abort_session == acting);
       abort_idle :
-      assert (!draining || (!ssn_active && !done && !ctl_bus.start && !ctl_bus.marker));
+      assert (!draining || (!unit.ssn_active && !unit.done && !unit.ctl_bus.start &&
+                            !unit.ctl_bus.marker));
       drain_busy : assert (!(draining && drain_count != '0) || busy);
-      drain_no_start : assert (!(draining && drain_count != '0) || !cfg_bus.shadow_load);
-      drain_event : assert (stat_bus.events[IRQ_ABORT] == (draining && drain_count == 1));
-      drain_end : assert (!(draining && drain_count == '0) || (!busy && stat_bus.status.aborted));
+      drain_no_start : assert (!(draining && drain_count != '0) || !unit.cfg_bus.shadow_load);
+      drain_event : assert (unit.stat_bus.events[IRQ_ABORT] == (draining && drain_count == 1));
+      drain_end :
+      assert (!(draining && drain_count == '0) || (!busy && unit.stat_bus.status.aborted));
     end
   end
 
@@ -203,23 +155,24 @@ module rlb_ssn_formal_ctrl
   localparam int STATE_DRAIN = 4;
 
   always_comb begin
-    if (initialized && rst_n) begin
-      lemma_busy : assert (busy == (int'(dut.state_q) != STATE_IDLE));
-      lemma_state : assert (int'(dut.state_q) <= STATE_DRAIN);
-      lemma_done : assert (!(done && busy));
-      lemma_active : assert (ssn_active == (int'(dut.state_q) == STATE_RUN));
-      lemma_check : assert ((int'(dut.state_q) == STATE_CHECK) == (check_line != '0));
+    if (unit.initialized && rst_n) begin
+      lemma_busy : assert (busy == (int'(unit.dut.state_q) != STATE_IDLE));
+      lemma_state : assert (int'(unit.dut.state_q) <= STATE_DRAIN);
+      lemma_done : assert (!(unit.done && busy));
+      lemma_active : assert (unit.ssn_active == (int'(unit.dut.state_q) == STATE_RUN));
+      lemma_check : assert ((int'(unit.dut.state_q) == STATE_CHECK) == (check_line != '0));
       lemma_check_one : assert ((check_line & (check_line - 1'b1)) == '0);
-      lemma_drain : assert ((int'(dut.state_q) == STATE_DRAIN) == (draining && drain_count != '0));
+      lemma_drain :
+      assert ((int'(unit.dut.state_q) == STATE_DRAIN) == (draining && drain_count != '0));
       lemma_drain_count :
-      assert (!(draining && drain_count != '0) || int'(dut.drain_q) == int'(drain_count) - 1);
+      assert (!(draining && drain_count != '0) || int'(unit.dut.drain_q) == int'(drain_count) - 1);
     end
   end
 
   for (genvar k = 0; k < DECIDE_DELAY; k++) begin : g_step
     always_comb begin
-      if (initialized && rst_n && check_line[k]) begin
-        lemma_step : assert (int'(dut.step_q) == k);
+      if (unit.initialized && rst_n && check_line[k]) begin
+        lemma_step : assert (int'(unit.dut.step_q) == k);
       end
     end
   end

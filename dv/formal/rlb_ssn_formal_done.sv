@@ -21,64 +21,14 @@ module rlb_ssn_formal_done
     input logic         [NUM_HOSTS-1:0] capture
 );
 
-  logic ssn_active;
-  logic done;
-  logic pass;
-  logic fail;
-
-  rlb_ssn_cfg_if #(.NUM_HOSTS(NUM_HOSTS)) cfg_bus ();
-
-  rlb_ssn_stat_if #(.NUM_HOSTS(NUM_HOSTS)) stat_bus ();
-
-  rlb_ssn_ctl_if #(.NUM_HOSTS(NUM_HOSTS)) ctl_bus ();
-
-  rlb_ssn_ctrl #(
+  rlb_ssn_formal_ctrl_unit #(
       .BUS_WIDTH(BUS_WIDTH),
       .NUM_HOSTS(NUM_HOSTS),
       .HOST_IN_LANES(HOST_IN_LANES),
       .HOST_OUT_LANES(HOST_OUT_LANES),
       .MAX_PACKET_BITS(MAX_PACKET_BITS),
       .NETWORK_LATENCY(NETWORK_LATENCY)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ssn_active(ssn_active),
-      .done(done),
-      .pass(pass),
-      .fail(fail),
-      .cfg(cfg_bus.ctrl),
-      .stat(stat_bus.ctrl),
-      .ctl(ctl_bus.ctrl)
-  );
-
-  // Drive the interfaces from the free inputs
-  assign cfg_bus.session = session;
-  assign stat_bus.apb_start = apb_start;
-  assign stat_bus.apb_abort = apb_abort;
-  assign ctl_bus.capture = capture;
-
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    assign cfg_bus.host[h] = host[h];
-    always_comb begin
-      stat_bus.host_result[h] = '0;
-      stat_bus.host_result[h].finished = finished[h];
-      stat_bus.host_result[h].fail = host_fail[h];
-    end
-  end
-
-  // Hold the shadow as the register file does
-  logic initialized;
-
-  rlb_ssn_formal_shadow #(
-      .NUM_HOSTS(NUM_HOSTS)
-  ) u_shadow (
-      .clk(clk),
-      .rst_n(rst_n),
-      .shadow_load(cfg_bus.shadow_load),
-      .session(session),
-      .host(host),
-      .initialized(initialized)
-  );
+  ) unit (.*);
 
   // Recompute the end condition from the shadow modes
   logic [NUM_HOSTS-1:0] active;
@@ -104,13 +54,13 @@ module rlb_ssn_formal_done
   logic [NUM_HOSTS-1:0] previous_finished;
 
   always_ff @(posedge clk) begin
-    previous_run <= rst_n && ssn_active;
-    previous_clear <= !rst_n || ctl_bus.clear;
+    previous_run <= rst_n && unit.ssn_active;
+    previous_clear <= !rst_n || unit.ctl_bus.clear;
     previous_finished <= finished;
   end
 
   always_comb begin
-    if (initialized) begin
+    if (unit.initialized) begin
       finished_cleared : assume (!previous_clear || finished == '0);
       finished_in_session : assume (previous_run || (finished & ~previous_finished) == '0);
     end
@@ -130,48 +80,51 @@ module rlb_ssn_formal_done
   logic start_q;
   logic rst_n_q;
 
-  assign ending = ssn_active && all_finished && !ctl_bus.abort_session;
+  assign ending = unit.ssn_active && all_finished && !unit.ctl_bus.abort_session;
 
   always_ff @(posedge clk) begin
     rst_n_q <= rst_n;
     ending_q <= ending;
     fail_q <= compare_fail;
-    run_q <= ssn_active;
+    run_q <= unit.ssn_active;
     unfinished_q <= !all_finished;
-    abort_q <= ctl_bus.abort_session;
-    refused_q <= stat_bus.events[IRQ_CFG_ERR];
-    done_q <= done;
-    pass_hold_q <= pass;
-    fail_hold_q <= fail;
-    start_q <= cfg_bus.shadow_load;
+    abort_q <= unit.ctl_bus.abort_session;
+    refused_q <= unit.stat_bus.events[IRQ_CFG_ERR];
+    done_q <= unit.done;
+    pass_hold_q <= unit.pass;
+    fail_hold_q <= unit.fail;
+    start_q <= unit.cfg_bus.shadow_load;
   end
 
   // Check the end: done and the result one cycle after the last host finishes
   always_comb begin
-    if (initialized && rst_n) begin
-      end_event : assert ((stat_bus.events[IRQ_DONE] && !stat_bus.events[IRQ_CFG_ERR]) == ending);
-      end_fail_event : assert (!ending || stat_bus.events[IRQ_FAIL] == compare_fail);
-      busy_in_session : assert (!ssn_active || (stat_bus.status.busy && !done));
+    if (unit.initialized && rst_n) begin
+      end_event :
+      assert ((unit.stat_bus.events[IRQ_DONE] && !unit.stat_bus.events[IRQ_CFG_ERR]) == ending);
+      end_fail_event : assert (!ending || unit.stat_bus.events[IRQ_FAIL] == compare_fail);
+      busy_in_session : assert (!unit.ssn_active || (unit.stat_bus.status.busy && !unit.done));
     end
-    if (initialized && rst_n && rst_n_q) begin
+    if (unit.initialized && rst_n && rst_n_q) begin
       end_result :
-      assert (!ending_q || (done && pass == !fail_q && fail == fail_q && !ssn_active &&
-                            !stat_bus.status.busy && stat_bus.status.done &&
-                            stat_bus.status.pass == pass && stat_bus.status.fail == fail &&
-                            !stat_bus.status.active));
-      active_until_end : assert (!(run_q && unfinished_q && !abort_q) || ssn_active);
-      done_only_at_end : assert (!(done && !done_q) || ending_q || refused_q);
+      assert (!ending_q || (unit.done && unit.pass == !fail_q && unit.fail == fail_q &&
+                            !unit.ssn_active && !unit.stat_bus.status.busy &&
+                            unit.stat_bus.status.done && unit.stat_bus.status.pass == unit.pass &&
+                            unit.stat_bus.status.fail == unit.fail &&
+                            !unit.stat_bus.status.active));
+      active_until_end : assert (!(run_q && unfinished_q && !abort_q) || unit.ssn_active);
+      done_only_at_end : assert (!(unit.done && !done_q) || ending_q || refused_q);
       result_held :
-      assert (!(done_q && !start_q) || (done && pass == pass_hold_q && fail == fail_hold_q));
+      assert (!(done_q && !start_q) ||
+              (unit.done && unit.pass == pass_hold_q && unit.fail == fail_hold_q));
     end
   end
 
   // Reach a passing and a failing session end, and a result held after it
   always_comb begin
-    if (initialized && rst_n && rst_n_q) begin
-      cover (ending_q && pass);
-      cover (ending_q && fail);
-      cover (done && done_q && !ending_q && !refused_q && pass);
+    if (unit.initialized && rst_n && rst_n_q) begin
+      cover (ending_q && unit.pass);
+      cover (ending_q && unit.fail);
+      cover (unit.done && done_q && !ending_q && !refused_q && unit.pass);
     end
   end
 

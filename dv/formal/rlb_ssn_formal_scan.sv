@@ -22,67 +22,20 @@ module rlb_ssn_formal_scan
     input logic         [     OUT_LANES-1:0] chan_out
 );
 
-  localparam int CHECK_CYCLES = NUM_HOSTS + 2;
-  localparam int CHECK_WIDTH = $clog2(CHECK_CYCLES + 1);
   localparam int COUNT_WIDTH = SETTLE_WIDTH + 2;
 
   typedef logic [COUNT_WIDTH-1:0] count_t;
 
-  typedef enum logic [1:0] {
-    PHASE_IDLE,
-    PHASE_CHECK,
-    PHASE_RUN,
-    PHASE_DRAIN
-  } phase_e;
+  logic         [IN_LANES-1:0] chan_in;
+  logic                        scan_en;
+  logic                        shift_en;
+  logic                        capture_en;
+  host_result_t                result;
 
-  rlb_ssn_cfg_if #(.NUM_HOSTS(1)) cfg_bus ();
-
-  rlb_ssn_ctl_if #(.NUM_HOSTS(1)) ctl_bus ();
-
-  rlb_ssn_scan_if scan_bus ();
-
-  rlb_ssn_result_if result_bus ();
-
-  logic [IN_LANES-1:0] chan_in;
-  logic                scan_en;
-  logic                shift_en;
-  logic                capture_en;
-
-  rlb_ssn_scan #(
-      .HOST_INDEX(0),
-      .IN_LANES  (IN_LANES),
-      .OUT_LANES (OUT_LANES),
-      .IN_WIDTH  (IN_LANES),
-      .OUT_WIDTH (OUT_LANES)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(cfg_bus.host_side),
-      .ctl(ctl_bus.host_side),
-      .scan(scan_bus.scan),
-      .result(result_bus.host_side),
-      .chan_in(chan_in),
-      .scan_en(scan_en),
-      .shift_en(shift_en),
-      .capture_en(capture_en),
-      .chan_out(chan_out)
-  );
-
-  // Drive the interfaces from the free inputs
-  assign cfg_bus.session = session;
-  assign cfg_bus.host[0] = host;
-  assign cfg_bus.shadow_load = clear;
-
-  assign ctl_bus.clear = clear;
-  assign ctl_bus.start = start;
-  assign ctl_bus.abort_session = abort;
-  assign ctl_bus.marker = 1'b0;
-  assign ctl_bus.capture = result_bus.capture;
-
-  assign scan_bus.slice_valid = slice_valid;
-  assign scan_bus.kind = kind;
-  assign scan_bus.last_shift = last_shift;
-  assign scan_bus.slice = slice;
+  rlb_ssn_formal_scan_unit #(
+      .IN_LANES (IN_LANES),
+      .OUT_LANES(OUT_LANES)
+  ) unit (.*);
 
   // Start from reset
   logic initialized = 1'b0;
@@ -92,72 +45,29 @@ module rlb_ssn_formal_scan
   always_comb if (!initialized) assume (!rst_n);
 
   // Follow the controller's session phase
-  phase_e                   phase_q;
-  logic   [CHECK_WIDTH-1:0] check_count_q;
-  logic                     decide;
-  logic                     active;
+  logic checking;
+  logic running;
+  logic active;
 
-  assign decide = phase_q == PHASE_CHECK && check_count_q == '0;
   assign active = host.mode == MODE_UNLOAD || host.mode == MODE_COMPARE;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phase_q <= PHASE_IDLE;
-      check_count_q <= '0;
-    end else begin
-      unique case (phase_q)
-        PHASE_IDLE: begin
-          if (clear) begin
-            phase_q <= PHASE_CHECK;
-            check_count_q <= CHECK_WIDTH'(CHECK_CYCLES - 1);
-          end
-        end
-        PHASE_CHECK: begin
-          check_count_q <= check_count_q - CHECK_WIDTH'(check_count_q != '0);
-          if (abort) phase_q <= PHASE_DRAIN;
-          else if (start) phase_q <= PHASE_RUN;
-          else if (decide) phase_q <= PHASE_IDLE;
-        end
-        PHASE_RUN: begin
-          if (abort) phase_q <= PHASE_DRAIN;
-          else if (leave) phase_q <= PHASE_IDLE;
-        end
-        PHASE_DRAIN: begin
-          if (leave) phase_q <= PHASE_IDLE;
-        end
-        default: phase_q <= PHASE_IDLE;
-      endcase
-    end
-  end
+  rlb_ssn_formal_phase #(.NUM_HOSTS(NUM_HOSTS)) u_phase (.*);
 
   // Hold the shadow except at its load and at reset
-  logic         previous_reset;
-  logic         previous_clear;
-  logic         previous_start;
-  session_cfg_t previous_session;
-  host_cfg_t    previous_host;
+  logic previous_valid;
+  logic previous_reset;
+  logic previous_clear;
+  logic previous_start;
 
-  always_ff @(posedge clk) begin
-    previous_reset <= !rst_n;
-    previous_clear <= clear;
-    previous_start <= start;
-    previous_session <= session;
-    previous_host <= host;
-  end
+  rlb_ssn_formal_host_shadow #(.ZERO_AFTER_RESET(1'b0)) u_shadow (.*);
 
-  always_comb begin
-    if (initialized && !previous_reset && !previous_clear) begin
-      shadow_session_stable : assume (session == previous_session);
-      shadow_host_stable : assume (host == previous_host);
-    end
-  end
+  always_ff @(posedge clk) previous_start <= start;
 
   // Follow the session's shifts and capture windows
   // The start check's window inequality keeps every shift slice out of a capture
   // window, and ssn_active rises SETTLE cycles after scan_en, so the harness
   // hands over no slice in those cycles.
   logic running_q;
-  logic trailer_seen_q;
   logic window_q;
   count_t since_q;
   count_t window;
@@ -204,31 +114,17 @@ module rlb_ssn_formal_scan
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) trailer_seen_q <= 1'b0;
-    else if (slice_valid && kind == KIND_TRAILER) trailer_seen_q <= 1'b1;
-  end
+  // Start only a configuration that the check accepts
+  rlb_ssn_formal_host_start #(
+      .IN_LANES (IN_LANES),
+      .OUT_LANES(OUT_LANES)
+  ) u_start (.*);
+
+  // Hand over slices of a running session only, up to its trailer
+  rlb_ssn_formal_slices u_slices (.*);
 
   always_comb begin
-    if (start) begin
-      settle_legal : assume (session.settle != '0);
-      pulses_legal : assume (session.pulses != '0 && int'(session.pulses) <= MAX_PULSES);
-      in_lanes_legal : assume (!active || (host.in_bits != '0 && int'(host.in_bits) <= IN_LANES));
-      out_lanes_legal :
-      assume (!active || (host.out_bits != '0 && int'(host.out_bits) <= OUT_LANES));
-      shift_length_legal :
-      assume (session.shift_length != '0 && int'(session.shift_length) <= MAX_SHIFT_LENGTH);
-      mode_known : assume (host.mode != MODE_RESERVED);
-    end
-    clear_when_idle : assume (!clear || phase_q == PHASE_IDLE);
-    start_at_decision : assume (!start || decide);
-    abort_when_busy : assume (!abort || phase_q == PHASE_CHECK || phase_q == PHASE_RUN);
-    start_not_aborted : assume (!(start && abort));
-    leave_after_finish :
-    assume (!(leave && phase_q == PHASE_RUN) || result_bus.result.finished || !active);
-    slice_in_session : assume (!slice_valid || (phase_q == PHASE_RUN && !trailer_seen_q));
-    slice_kind_known : assume (!slice_valid || kind != kind_e'(2'd3));
-    last_shift_of_shift : assume (!(slice_valid && last_shift) || kind == KIND_SHIFT);
+    leave_after_finish : assume (!(leave && running) || result.finished || !active);
     slice_outside_window :
     assume (!(slice_valid && kind != KIND_CAPTURE && window_q) || since_q + 1'b1 >= window);
   end
@@ -290,7 +186,7 @@ module rlb_ssn_formal_scan
       chan_in_holds : assert (shift_en || previous_start || chan_in == previous_chan_in);
       abort_idle : assert (!halted_q || (!scan_en && !shift_en && !capture_en));
       idle_outside : assert (running_q || (!scan_en && !shift_en && !capture_en));
-      finished_after_trailer : assert (result_bus.result.finished == finished_q);
+      finished_after_trailer : assert (result.finished == finished_q);
     end
     if (initialized && previous_start && !previous_reset) begin
       start_lanes_zero : assert (chan_in == '0);
@@ -306,27 +202,27 @@ module rlb_ssn_formal_scan
   int window_state;
   int window_count;
 
-  assign window_state = int'(dut.window_q);
-  assign window_count = int'(dut.window_count_q);
+  assign window_state = int'(unit.dut.window_q);
+  assign window_count = int'(unit.dut.window_count_q);
 
   always_comb begin
     if (initialized && rst_n && !previous_reset) begin
-      lemma_running : assert (running_q == dut.running_q);
-      lemma_trailer : assert (trailer_line == {dut.finishing_q, dut.trailer_q});
+      lemma_running : assert (running_q == unit.dut.running_q);
+      lemma_trailer : assert (trailer_line == {unit.dut.finishing_q, unit.dut.trailer_q});
       lemma_since : assert (!window_q || (running_q && since_q < window));
       lemma_halted : assert (!halted_q || !running_q);
       lemma_check :
-      assert (phase_q != PHASE_CHECK || (!finished_q && trailer_line == '0 && !running_q));
-      lemma_phase : assert (!running_q || (phase_q == PHASE_RUN && !finished_q));
+      assert (!checking || (!finished_q && trailer_line == '0 && !running_q));
+      lemma_phase : assert (!running_q || (running && !finished_q));
       lemma_legal :
       assert (!running_q || (active && session.settle != '0 && session.pulses != '0 &&
                              int'(session.pulses) <= MAX_PULSES));
       if (!running_q) begin
-        lemma_idle : assert (window_state == WINDOW_IDLE && !dut.window_armed_q);
+        lemma_idle : assert (window_state == WINDOW_IDLE && !unit.dut.window_armed_q);
       end else if (!window_q || since_q >= settle + pulses + 2) begin
-        lemma_quiet : assert (window_state == WINDOW_IDLE && !dut.window_armed_q);
+        lemma_quiet : assert (window_state == WINDOW_IDLE && !unit.dut.window_armed_q);
       end else if (since_q == '0) begin
-        lemma_armed : assert (window_state == WINDOW_IDLE && dut.window_armed_q);
+        lemma_armed : assert (window_state == WINDOW_IDLE && unit.dut.window_armed_q);
       end else if (since_q <= settle) begin
         lemma_settle :
         assert (window_state == WINDOW_SETTLE && window_count == int'(settle + 1'b1 - since_q));

@@ -31,20 +31,11 @@ module rlb_ssn_formal_stream
   localparam int SLICE_WIDTH = IN_LANES + 2 * OUT_LANES;
   localparam int POS_WIDTH = $clog2(MAX_PACKET_BITS + 2 * BUS_WIDTH + SLICE_WIDTH) + 1;
   localparam int SLICE_INDEX_WIDTH = $clog2(SLICE_WIDTH);
-  localparam int CHECK_CYCLES = NUM_HOSTS + 2;
-  localparam int CHECK_WIDTH = $clog2(CHECK_CYCLES + 1);
 
   typedef logic [BUS_WIDTH-1:0] word_t;
   typedef logic [POS_WIDTH-1:0] pos_t;
 
   localparam pos_t BUS_STEP = pos_t'(BUS_WIDTH);
-
-  typedef enum logic [1:0] {
-    PHASE_IDLE,
-    PHASE_CHECK,
-    PHASE_RUN,
-    PHASE_DRAIN
-  } phase_e;
 
   rlb_ssn_cfg_if #(.NUM_HOSTS(1)) cfg_bus ();
 
@@ -91,69 +82,18 @@ module rlb_ssn_formal_stream
   assign bus_in.marker = in_marker;
 
   // Follow the controller's session phase
-  logic                     armed_q;
-  phase_e                   phase_q = PHASE_IDLE;
-  logic   [CHECK_WIDTH-1:0] check_count_q;
-  logic                     decide;
+  logic armed_q;
+  logic checking;
+  logic running;
 
-  assign decide = phase_q == PHASE_CHECK && check_count_q == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phase_q <= PHASE_IDLE;
-      check_count_q <= '0;
-    end else begin
-      unique case (phase_q)
-        PHASE_IDLE: begin
-          if (clear) begin
-            phase_q <= PHASE_CHECK;
-            check_count_q <= CHECK_WIDTH'(CHECK_CYCLES - 1);
-          end
-        end
-        PHASE_CHECK: begin
-          check_count_q <= check_count_q - CHECK_WIDTH'(check_count_q != '0);
-          if (abort) phase_q <= PHASE_DRAIN;
-          else if (start) phase_q <= PHASE_RUN;
-          else if (decide) phase_q <= PHASE_IDLE;
-        end
-        PHASE_RUN: begin
-          if (abort) phase_q <= PHASE_DRAIN;
-          else if (leave) phase_q <= PHASE_IDLE;
-        end
-        PHASE_DRAIN: begin
-          if (leave) phase_q <= PHASE_IDLE;
-        end
-        default: phase_q <= PHASE_IDLE;
-      endcase
-    end
-  end
-
-  // Keep the previous cycle
-  logic         previous_valid = 1'b0;
-  logic         previous_reset;
-  logic         previous_clear;
-  session_cfg_t previous_session;
-  host_cfg_t    previous_host;
-
-  always_ff @(posedge clk) begin
-    previous_valid <= 1'b1;
-    previous_reset <= !rst_n;
-    previous_clear <= clear;
-    previous_session <= session;
-    previous_host <= host;
-  end
+  rlb_ssn_formal_phase #(.NUM_HOSTS(NUM_HOSTS)) u_phase (.*);
 
   // Hold the shadow except at its load and at reset
-  always_comb begin
-    if (previous_valid && !previous_reset && !previous_clear) begin
-      shadow_session_stable : assume (session == previous_session);
-      shadow_host_stable : assume (host == previous_host);
-    end
-    if (previous_valid && previous_reset) begin
-      shadow_session_reset : assume (session == '0);
-      shadow_host_reset : assume (host == '0);
-    end
-  end
+  logic previous_valid;
+  logic previous_reset;
+  logic previous_clear;
+
+  rlb_ssn_formal_host_shadow u_shadow (.*);
 
   // Count the cycles since the shadow last changed
   logic [1:0] stable_q = '0;
@@ -163,14 +103,10 @@ module rlb_ssn_formal_stream
     else if (stable_q != 2'd2) stable_q <= stable_q + 1'b1;
   end
 
-  // Pulse ctl as the controller does, at least two cycles after the shadow load
+  // Start at least two cycles after the shadow load, and leave after the end
   always_comb begin
     start_settled : assume (!start || stable_q == 2'd2);
-    clear_when_idle : assume (!clear || phase_q == PHASE_IDLE);
-    start_at_decision : assume (!start || decide);
-    abort_when_busy : assume (!abort || phase_q == PHASE_CHECK || phase_q == PHASE_RUN);
-    start_not_aborted : assume (!(start && abort));
-    leave_after_finish : assume (!(leave && phase_q == PHASE_RUN) || !armed_q);
+    leave_after_finish : assume (!(leave && running) || !armed_q);
   end
 
   // Start only a configuration that the check accepts
@@ -192,21 +128,18 @@ module rlb_ssn_formal_stream
   assign active = host.mode == MODE_UNLOAD || host.mode == MODE_COMPARE;
   assign unload = host.mode == MODE_UNLOAD;
 
+  rlb_ssn_formal_host_start #(
+      .IN_LANES (IN_LANES),
+      .OUT_LANES(OUT_LANES)
+  ) u_start (.*);
+
   always_comb begin
     if (start) begin
-      mode_known : assume (host.mode != MODE_RESERVED);
       packet_legal :
       assume (int'(session.packet_bits) >= BUS_WIDTH && int'(session.packet_bits) <= MAX_PACKET_BITS);
       slice_inside :
       assume (!active || int'(host.offset) + slice_bits(host) <= int'(session.packet_bits));
-      in_lanes_legal : assume (!active || (host.in_bits != '0 && int'(host.in_bits) <= IN_LANES));
-      out_lanes_legal :
-      assume (!active || (host.out_bits != '0 && int'(host.out_bits) <= OUT_LANES));
-      shift_length_legal :
-      assume (session.shift_length != '0 && int'(session.shift_length) <= MAX_SHIFT_LENGTH);
       patterns_legal : assume (session.patterns != '0 && int'(session.patterns) <= MAX_PATTERNS);
-      settle_legal : assume (session.settle != '0);
-      pulses_legal : assume (session.pulses != '0 && int'(session.pulses) <= MAX_PULSES);
     end
   end
 
@@ -403,7 +336,7 @@ module rlb_ssn_formal_stream
     end
     if (initialized && armed_q) begin
       lemma_config :
-      assert (phase_q == PHASE_RUN && active && int'(session.packet_bits) >= BUS_WIDTH &&
+      assert (running && active && int'(session.packet_bits) >= BUS_WIDTH &&
               int'(session.packet_bits) <= MAX_PACKET_BITS &&
               int'(host.offset) + slice_bits(
           host

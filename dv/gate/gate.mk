@@ -34,9 +34,11 @@ GATE_PARAMS_large_256 := $(filter -G%,$(file < rtl/rlb_large.f)) -GNUM_CHAINS=25
 GATE_DEFINES_large_256 := -DRLB_GATE_LARGE_256
 GATE_MODELS_large_256 := $(filter %.sv,$(file < rtl/rlb_sim_models.f))
 
-GATE_VFLAGS := --binary --timing --assert --top-module tb_top --build-jobs 2 -Wno-fatal \
-  -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique \
-  +incdir+$(TB_DIR) +incdir+$(HEADER_DIR)
+# Verilator flags of a testbench build on a netlist, given its top module
+gate_vflags = --binary --timing --assert --top-module $(1) --build-jobs 2 -Wno-fatal \
+  -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique
+
+GATE_VFLAGS := $(call gate_vflags,tb_top) +incdir+$(TB_DIR) +incdir+$(HEADER_DIR)
 GATE_TB_SOURCES := $(filter-out $(TB_DIR)/tb_top.sv,$(TB_SOURCES)) $(GATE_DIR)/rlb_top_gate.sv \
   $(TB_DIR)/tb_top.sv
 
@@ -102,20 +104,26 @@ $(addprefix gate-sim-,$(GATE_LBIST_BUILDS)): gate-sim-%: gate-netlist-%
 	fi
 
 # Leave reset from X in four-state simulation with the platform's own flop models
+# $(1) is the reset testbench, which includes the task files of $(GATE_DIR), and $(2)
+# the netlist wrapper.
+define gate_reset_x
+@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
+@start=$$(date +%s); \
+  $(IVERILOG) -g2012 -I$(GATE_DIR) $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/$(1).vvp \
+  $(GATE_DIR)/$(1).sv $(GATE_DIR)/$(2) $(GATE_BUILD)/$*/rlb_gate_netlist.v \
+  $(GATE_MODELS_$*) $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
+  timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/$(1).vvp >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
+  seconds=$$(($$(date +%s) - start)); \
+  grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
+  if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \
+    echo "[gate] PASS $* reset from X in $$seconds s"; \
+  else \
+    echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
+  fi
+endef
+
 $(addprefix gate-reset-x-,$(GATE_LBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
-	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
-	@start=$$(date +%s); \
-	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/tb_gate_reset.vvp \
-	  $(GATE_DIR)/tb_gate_reset.sv $(GATE_DIR)/rlb_top_gate.sv $(GATE_BUILD)/$*/rlb_gate_netlist.v \
-	  $(GATE_MODELS_$*) $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
-	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_gate_reset.vvp >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
-	seconds=$$(($$(date +%s) - start)); \
-	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
-	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \
-	  echo "[gate] PASS $* reset from X in $$seconds s"; \
-	else \
-	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
-	fi
+	$(call gate_reset_x,tb_gate_reset,rlb_top_gate.sv)
 
 # SRAM BIST netlists under the top-level testbench
 # The bound checkers name units that a flat netlist no longer has, so these builds
@@ -126,59 +134,57 @@ GATE_MBIST_TESTS ?= repair_parallel gonogo_faults reset_mid
 GATE_PARAMS_mbist_small := $(filter -G%,$(file < rtl/mbist/rlb_mbist_small.f))
 GATE_PARAMS_mbist_soc := $(filter -G%,$(file < rtl/mbist/rlb_mbist_soc.f))
 GATE_DEFINES_mbist_soc := -DRLB_GATE_MBIST_SOC
-GATE_MBIST_VFLAGS := --binary --timing --assert --top-module tb_mbist_top --build-jobs 2 -Wno-fatal \
-  -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique \
-  +incdir+$(MBIST_TB_DIR)
+GATE_MBIST_VFLAGS := $(call gate_vflags,tb_mbist_top) +incdir+$(MBIST_TB_DIR)
+GATE_MBIST_TB_FILES = rtl/mbist/rlb_mbist_pkg.sv $(MBIST_TB_SOURCES)
+
+# Build the top-level testbench $(2) of block $(1) on the netlist
+# $(3) is the Verilator flags, $(4) the package and testbench sources and $(5) the model library.
+define gate_block_testbench
+@mkdir -p $(@D)
+@echo "[gate] building the $(1)_$* testbench on the netlist, log in $(@D)/build.log"
+@start=$$(date +%s); \
+  timeout $(GATE_TIMEOUT) $(VERILATOR) $(3) $(GATE_PARAMS_$(1)_$*) \
+  $(GATE_DEFINES_$(1)_$*) $(4) \
+  $(GATE_DIR)/rlb_$(1)_top_gate.sv $(GATE_BUILD)/$(1)_$*/rlb_gate_netlist.v \
+  $(GATE_VERILATOR_CELLS) $(5) \
+  --Mdir $(@D) -o V$(2) >$(@D)/build.log 2>&1 || \
+  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the $(1)_$* testbench"; exit 1; }; \
+  echo "[gate] $(1)_$* testbench built in $$(($$(date +%s) - start)) s"
+endef
+
+# Run the tests $(1) with the testbench $(2) on the netlist from random flop values
+# $(3) is the build that the testbench takes.
+define gate_block_tests
+@failed=0; \
+  for test in $(1); do \
+    log=$(GATE_BUILD)/$*/$${test}_$(GATE_SEED).log; \
+    echo "[gate] $* $$test seed $(GATE_SEED) on the netlist, log in $$log"; \
+    start=$$(date +%s); \
+    timeout $(GATE_TIMEOUT) $(2) +verilator+rand+reset+2 \
+      +verilator+seed+$(GATE_SEED) +test=$$test +seed=$(GATE_SEED) +build=$(3) >$$log 2>&1; \
+    seconds=$$(($$(date +%s) - start)); \
+    grep -h "^TEST" $$log; \
+    if grep -q "^TEST PASSED" $$log; then \
+      echo "[gate] PASS $* $$test in $$seconds s"; \
+    else \
+      tail -n 15 $$log; echo "[gate] FAIL $* $$test in $$seconds s"; failed=1; \
+    fi; \
+  done; \
+  exit $$failed
+endef
 
 $(GATE_BUILD)/mbist_%/tb/Vtb_mbist_top: $(GATE_BUILD)/mbist_%/rlb_gate_netlist.v \
   $(GATE_DIR)/rlb_mbist_top_gate.sv $(GATE_DIR)/rlb_gate_dff.sv $(MBIST_TB_DEPS)
-	@mkdir -p $(@D)
-	@echo "[gate] building the mbist_$* testbench on the netlist, log in $(@D)/build.log"
-	@start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_MBIST_VFLAGS) $(GATE_PARAMS_mbist_$*) \
-	  $(GATE_DEFINES_mbist_$*) rtl/mbist/rlb_mbist_pkg.sv $(MBIST_TB_SOURCES) \
-	  $(GATE_DIR)/rlb_mbist_top_gate.sv $(GATE_BUILD)/mbist_$*/rlb_gate_netlist.v \
-	  $(GATE_VERILATOR_CELLS) $(MBIST_MODEL_LIB) \
-	  --Mdir $(@D) -o Vtb_mbist_top >$(@D)/build.log 2>&1 || \
-	  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the mbist_$* testbench"; exit 1; }; \
-	echo "[gate] mbist_$* testbench built in $$(($$(date +%s) - start)) s"
+	$(call gate_block_testbench,mbist,tb_mbist_top,$(GATE_MBIST_VFLAGS),$(GATE_MBIST_TB_FILES),$(MBIST_MODEL_LIB))
 
 # Run each listed top-level test on the netlist from random flop values
 $(addprefix gate-sim-,$(GATE_MBIST_BUILDS)): gate-sim-%: gate-netlist-%
 	@$(MAKE) --no-print-directory $(MBIST_MODEL_LIB) $(GATE_BUILD)/$*/tb/Vtb_mbist_top
-	@failed=0; \
-	for test in $(GATE_MBIST_TESTS); do \
-	  log=$(GATE_BUILD)/$*/$${test}_$(GATE_SEED).log; \
-	  echo "[gate] $* $$test seed $(GATE_SEED) on the netlist, log in $$log"; \
-	  start=$$(date +%s); \
-	  timeout $(GATE_TIMEOUT) $(GATE_BUILD)/$*/tb/Vtb_mbist_top +verilator+rand+reset+2 \
-	    +verilator+seed+$(GATE_SEED) +test=$$test +seed=$(GATE_SEED) +build=$* >$$log 2>&1; \
-	  seconds=$$(($$(date +%s) - start)); \
-	  grep -h "^TEST" $$log; \
-	  if grep -q "^TEST PASSED" $$log; then \
-	    echo "[gate] PASS $* $$test in $$seconds s"; \
-	  else \
-	    tail -n 15 $$log; echo "[gate] FAIL $* $$test in $$seconds s"; failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	$(call gate_block_tests,$(GATE_MBIST_TESTS),$(GATE_BUILD)/$*/tb/Vtb_mbist_top,$*)
 
 # Leave reset from X in Icarus with every flop unknown, then read the status and the empty log
 $(addprefix gate-reset-x-,$(GATE_MBIST_BUILDS)): gate-reset-x-%: gate-netlist-%
-	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
-	@start=$$(date +%s); \
-	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
-	  $(GATE_DIR)/tb_mbist_gate_reset.sv $(GATE_DIR)/rlb_mbist_top_gate.sv \
-	  $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
-	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_mbist_gate_reset.vvp \
-	  >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
-	seconds=$$(($$(date +%s) - start)); \
-	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
-	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \
-	  echo "[gate] PASS $* reset from X in $$seconds s"; \
-	else \
-	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
-	fi
+	$(call gate_reset_x,tb_mbist_gate_reset,rlb_mbist_top_gate.sv)
 
 # Streaming-scan netlists under the top-level testbench
 # As in the SRAM BIST builds, the bound checkers are left out, and the
@@ -189,63 +195,24 @@ GATE_SSN_TESTS ?= compare_basic mixed_modes abort_phases reset_mid
 GATE_PARAMS_ssn_small := $(filter -G%,$(file < rtl/ssn/rlb_ssn_small.f))
 GATE_PARAMS_ssn_soc := $(filter -G%,$(file < rtl/ssn/rlb_ssn_soc.f))
 GATE_DEFINES_ssn_soc := -DRLB_GATE_SSN_SOC
-GATE_SSN_VFLAGS := --binary --timing --assert --top-module tb_ssn_top --build-jobs 2 -Wno-fatal \
-  -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 --x-initial unique --x-assign unique \
-  +incdir+$(SSN_TB_DIR)
+GATE_SSN_VFLAGS := $(call gate_vflags,tb_ssn_top) +incdir+$(SSN_TB_DIR)
+GATE_SSN_TB_FILES = rtl/ssn/rlb_ssn_pkg.sv $(SSN_TB_SOURCES)
 
 GATE_SSN_TB_DEPS := rtl/ssn/rlb_ssn_pkg.sv $(SSN_TB_SOURCES) $(wildcard $(SSN_TB_DIR)/*.svh) \
   $(SSN_MODEL_LIB)
 
 $(GATE_BUILD)/ssn_%/tb/Vtb_ssn_top: $(GATE_BUILD)/ssn_%/rlb_gate_netlist.v \
   $(GATE_DIR)/rlb_ssn_top_gate.sv $(GATE_DIR)/rlb_gate_dff.sv $(GATE_SSN_TB_DEPS)
-	@mkdir -p $(@D)
-	@echo "[gate] building the ssn_$* testbench on the netlist, log in $(@D)/build.log"
-	@start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(VERILATOR) $(GATE_SSN_VFLAGS) $(GATE_PARAMS_ssn_$*) \
-	  $(GATE_DEFINES_ssn_$*) rtl/ssn/rlb_ssn_pkg.sv $(SSN_TB_SOURCES) \
-	  $(GATE_DIR)/rlb_ssn_top_gate.sv $(GATE_BUILD)/ssn_$*/rlb_gate_netlist.v \
-	  $(GATE_VERILATOR_CELLS) $(SSN_MODEL_LIB) \
-	  --Mdir $(@D) -o Vtb_ssn_top >$(@D)/build.log 2>&1 || \
-	  { tail -n 30 $(@D)/build.log; echo "[gate] FAIL building the ssn_$* testbench"; exit 1; }; \
-	echo "[gate] ssn_$* testbench built in $$(($$(date +%s) - start)) s"
+	$(call gate_block_testbench,ssn,tb_ssn_top,$(GATE_SSN_VFLAGS),$(GATE_SSN_TB_FILES),$(SSN_MODEL_LIB))
 
 # Run each listed top-level test on the netlist from random flop values
 $(addprefix gate-sim-,$(GATE_SSN_BUILDS)): gate-sim-%: gate-netlist-%
 	@$(MAKE) --no-print-directory $(SSN_MODEL_LIB) $(GATE_BUILD)/$*/tb/Vtb_ssn_top
-	@failed=0; \
-	for test in $(GATE_SSN_TESTS); do \
-	  log=$(GATE_BUILD)/$*/$${test}_$(GATE_SEED).log; \
-	  echo "[gate] $* $$test seed $(GATE_SEED) on the netlist, log in $$log"; \
-	  start=$$(date +%s); \
-	  timeout $(GATE_TIMEOUT) $(GATE_BUILD)/$*/tb/Vtb_ssn_top +verilator+rand+reset+2 \
-	    +verilator+seed+$(GATE_SEED) +test=$$test +seed=$(GATE_SEED) \
-	    +build=$(patsubst ssn_%,%,$*) >$$log 2>&1; \
-	  seconds=$$(($$(date +%s) - start)); \
-	  grep -h "^TEST" $$log; \
-	  if grep -q "^TEST PASSED" $$log; then \
-	    echo "[gate] PASS $* $$test in $$seconds s"; \
-	  else \
-	    tail -n 15 $$log; echo "[gate] FAIL $* $$test in $$seconds s"; failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	$(call gate_block_tests,$(GATE_SSN_TESTS),$(GATE_BUILD)/$*/tb/Vtb_ssn_top,$(patsubst ssn_%,%,$*))
 
 # Leave reset from X in Icarus, then read the registers and pass words at idle
 $(addprefix gate-reset-x-,$(GATE_SSN_BUILDS)): gate-reset-x-%: gate-netlist-%
-	@echo "[gate] $* reset from X in Icarus, log in $(GATE_BUILD)/$*/reset_x.log"
-	@start=$$(date +%s); \
-	$(IVERILOG) -g2012 $(GATE_DEFINES_$*) -o $(GATE_BUILD)/$*/tb_ssn_gate_reset.vvp \
-	  $(GATE_DIR)/tb_ssn_gate_reset.sv $(GATE_DIR)/rlb_ssn_top_gate.sv \
-	  $(GATE_BUILD)/$*/rlb_gate_netlist.v $(GATE_CELLS) >$(GATE_BUILD)/$*/reset_x.log 2>&1 && \
-	timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_BUILD)/$*/tb_ssn_gate_reset.vvp \
-	  >>$(GATE_BUILD)/$*/reset_x.log 2>&1; \
-	seconds=$$(($$(date +%s) - start)); \
-	grep -v "sorry: ifnone" $(GATE_BUILD)/$*/reset_x.log | tail -n 25; \
-	if grep -q "^TEST PASSED" $(GATE_BUILD)/$*/reset_x.log; then \
-	  echo "[gate] PASS $* reset from X in $$seconds s"; \
-	else \
-	  echo "[gate] FAIL $* reset from X in $$seconds s"; exit 1; \
-	fi
+	$(call gate_reset_x,tb_ssn_gate_reset,rlb_ssn_top_gate.sv)
 
 # Compare the plain flop model with the platform's own in Icarus
 # One netlist runs the same stimulus under each model and writes every output in
@@ -264,7 +231,7 @@ gate-flop-compare: gate-netlist-$(GATE_FLOP_BUILD)
 	  echo "[gate] $(GATE_FLOP_BUILD) trace with the $$model flop model in Icarus, log in $$log"; \
 	  start=$$(date +%s); \
 	  cells="$(GATE_FLOP_CELLS_platform)"; [ $$model = plain ] && cells="$(GATE_FLOP_CELLS_plain)"; \
-	  $(IVERILOG) -g2012 $(GATE_DEFINES_$(GATE_FLOP_BUILD)) \
+	  $(IVERILOG) -g2012 -I$(GATE_DIR) $(GATE_DEFINES_$(GATE_FLOP_BUILD)) \
 	    -o $(GATE_BUILD)/$(GATE_FLOP_BUILD)/tb_trace_$$model.vvp $(GATE_DIR)/tb_mbist_gate_trace.sv \
 	    $(GATE_DIR)/rlb_mbist_top_gate.sv $(GATE_BUILD)/$(GATE_FLOP_BUILD)/rlb_gate_netlist.v \
 	    $$cells >$$log 2>&1 && \

@@ -95,35 +95,15 @@ module tb_gate_reset;
     end
   endtask
 
-  // Leave the APB idle with its other fields undriven
-  task apb_idle;
-    begin
-      psel = 1'b0;
-      penable = 1'b0;
-      paddr = 'x;
-      pwrite = 1'bx;
-      pwdata = 'x;
-      pstrb = 'x;
-      pprot = 'x;
-    end
-  endtask
+  `include "rlb_gate_apb_tasks.svh"
 
   // Read one register through APB and compare the completion with its reset value
   task apb_read(input [15:0] address, input [31:0] expected);
     begin
-      psel = 1'b1;
-      penable = 1'b0;
-      paddr = address;
-      pwrite = 1'b0;
-      pstrb = 4'h0;
-      pprot = 3'h0;
-      @(posedge clk);
-      cycle = cycle + 1;
-      @(negedge clk);
+      apb_setup(1'b0, address, 32'h0);
+      next_cycle;
       penable = 1'b1;
-      @(posedge clk);
-      cycle = cycle + 1;
-      @(negedge clk);
+      next_cycle;
       #4;
       check_outputs;
       if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== expected) begin
@@ -131,9 +111,7 @@ module tb_gate_reset;
                  address, pready, pslverr, prdata, expected);
         errors = errors + 1;
       end
-      @(posedge clk);
-      cycle = cycle + 1;
-      @(negedge clk);
+      next_cycle;
       apb_idle;
     end
   endtask
@@ -177,9 +155,7 @@ module tb_gate_reset;
     repeat (CHECK_CYCLES) begin
       #4;
       check_outputs;
-      @(posedge clk);
-      cycle = cycle + 1;
-      @(negedge clk);
+      next_cycle;
     end
 
     if (errors == 0) begin

@@ -86,33 +86,8 @@ module tb_mbist_gate_reset;
 
   rlb_mbist_top u_dut (.*);
 
-  // Report an output whose bits are not all 0 or 1
-  task check_known(input [8*16-1:0] name, input [255:0] value, input integer width);
-    integer bit_index;
-    begin
-      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
-        if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
-          if (errors < 20 && cycle > 0) begin
-            $display("[%0d] ERROR %0s[%0d] is %b, expected 0 or 1", cycle, name, bit_index,
-                     value[bit_index]);
-          end
-          errors = errors + 1;
-        end
-      end
-    end
-  endtask
-
-  // Report an output that differs from the value that the block must show
-  task check_value(input [8*16-1:0] name, input [255:0] value, input [255:0] expected);
-    begin
-      if (value !== expected) begin
-        if (errors < 20) begin
-          $display("[%0d] ERROR %0s is %h, expected %h", cycle, name, value, expected);
-        end
-        errors = errors + 1;
-      end
-    end
-  endtask
+  `include "rlb_gate_apb_tasks.svh"
+  `include "rlb_gate_check_tasks.svh"
 
   task check_controls;
     begin
@@ -176,38 +151,10 @@ module tb_mbist_gate_reset;
     end
   endtask
 
-  // Leave the APB idle with its other fields undriven
-  task apb_idle;
-    begin
-      psel = 1'b0;
-      penable = 1'b0;
-      paddr = 'x;
-      pwrite = 1'bx;
-      pwdata = 'x;
-      pstrb = 'x;
-      pprot = 'x;
-    end
-  endtask
-
-  // Advance to the next cycle's low phase
-  task next_cycle;
-    begin
-      @(posedge clk);
-      cycle = cycle + 1;
-      @(negedge clk);
-    end
-  endtask
-
   // Run one APB access and compare its completion with the expected response
   task apb_access(input write, input [15:0] address, input [31:0] data, input [31:0] expected);
     begin
-      psel = 1'b1;
-      penable = 1'b0;
-      paddr = address;
-      pwrite = write;
-      pwdata = write ? data : 32'hx;
-      pstrb = write ? 4'hF : 4'h0;
-      pprot = 3'h0;
+      apb_setup(write, address, data);
       next_cycle;
       penable = 1'b1;
       #4;
@@ -248,12 +195,7 @@ module tb_mbist_gate_reset;
     #4;
     check_controls;
     check_repair_outputs;
-    if (errors == 0) begin
-      $display("TEST FAILED mbist_gate_reset_x: the outputs are known before any clock edge");
-      $finish;
-    end
-    $display("[0] %0d control output bits unknown before the first edge", errors);
-    errors = 0;
+    require_unknown_start("mbist_gate_reset_x");
 
     // Check the reset values from the cycle after each reset takes effect
     // The repair outputs follow the registers one cycle late, so they are

@@ -109,38 +109,12 @@ module tb_mbist_gate_trace;
               rst_n, repair_rst_n);
   end
 
-  // Advance to the low phase of the next cycle
-  task next_cycle;
-    begin
-      @(posedge clk);
-      cycle = cycle + 1;
-      @(negedge clk);
-    end
-  endtask
-
-  // Leave the APB idle with its other fields undriven
-  task apb_idle;
-    begin
-      psel = 1'b0;
-      penable = 1'b0;
-      paddr = 'x;
-      pwrite = 1'bx;
-      pwdata = 'x;
-      pstrb = 'x;
-      pprot = 'x;
-    end
-  endtask
+  `include "rlb_gate_apb_tasks.svh"
 
   // Run one APB access and wait for its completion
   task apb_access(input write, input [15:0] address, input [31:0] data);
     begin
-      psel = 1'b1;
-      penable = 1'b0;
-      paddr = address;
-      pwrite = write;
-      pwdata = write ? data : 32'hx;
-      pstrb = write ? 4'hF : 4'h0;
-      pprot = 3'h0;
+      apb_setup(write, address, data);
       next_cycle;
       penable = 1'b1;
       #4;

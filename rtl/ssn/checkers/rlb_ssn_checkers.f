@@ -1,4 +1,5 @@
 rtl/ssn/checkers/rlb_ssn_apb_checker.sv
+rtl/ssn/checkers/rlb_ssn_regfile_model.sv
 rtl/ssn/checkers/rlb_ssn_regfile_checker.sv
 rtl/ssn/checkers/rlb_ssn_ctrl_checker.sv
 rtl/ssn/checkers/rlb_ssn_node_checker.sv
