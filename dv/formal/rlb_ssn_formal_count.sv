@@ -30,11 +30,23 @@ module rlb_ssn_formal_count
       .IN_LANES (IN_LANES),
       .OUT_LANES(OUT_LANES)
   ) unit (
-      .*,
+      .clk(clk),
+      .rst_n(rst_n),
+      .session(session),
+      .host(host),
+      .clear(clear),
+      .start(start),
+      .abort(abort),
+      .slice_valid(slice_valid),
+      .kind(kind),
+      .last_shift(last_shift),
+      .slice(slice),
+      .chan_out(chan_out),
       .chan_in(),
       .scan_en(),
       .shift_en(),
-      .capture_en()
+      .capture_en(),
+      .result(result)
   );
 
   // Follow the controller's session phase
@@ -43,14 +55,34 @@ module rlb_ssn_formal_count
   logic checking;
   logic running;
 
-  rlb_ssn_formal_phase #(.NUM_HOSTS(NUM_HOSTS)) u_phase (.*);
+  rlb_ssn_formal_phase #(
+      .NUM_HOSTS(NUM_HOSTS)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .start(start),
+      .abort(abort),
+      .leave(leave),
+      .checking(checking),
+      .running(running)
+  );
 
   // Hold the shadow except at its load and at reset
   logic previous_valid;
   logic previous_reset;
   logic previous_clear;
 
-  rlb_ssn_formal_host_shadow u_shadow (.*);
+  rlb_ssn_formal_host_shadow u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .session(session),
+      .host(host),
+      .previous_valid(previous_valid),
+      .previous_reset(previous_reset),
+      .previous_clear(previous_clear)
+  );
 
   // Keep the previous cycle for the transition checks
   count_t previous_count;
@@ -61,9 +93,9 @@ module rlb_ssn_formal_count
 
   always_ff @(posedge clk) begin
     previous_count <= result.fail_count;
-    previous_fail <= unit.dut.compare_fail;
-    count_checked <= rst_n && !clear;
-    count_zeroed <= !rst_n || clear;
+    previous_fail  <= unit.dut.compare_fail;
+    count_checked  <= rst_n && !clear;
+    count_zeroed   <= !rst_n || clear;
     if (!rst_n) reset_seen <= 1'b1;
   end
 
@@ -78,10 +110,22 @@ module rlb_ssn_formal_count
   rlb_ssn_formal_host_start #(
       .IN_LANES (IN_LANES),
       .OUT_LANES(OUT_LANES)
-  ) u_start (.*);
+  ) u_start (
+      .start(start),
+      .session(session),
+      .host(host)
+  );
 
   // Hand over slices of a running session only, up to its trailer
-  rlb_ssn_formal_slices u_slices (.*);
+  rlb_ssn_formal_slices u_slices (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .running(running),
+      .slice_valid(slice_valid),
+      .kind(kind),
+      .last_shift(last_shift)
+  );
 
   // Check the failing-compare count
   always_comb begin

@@ -31,7 +31,17 @@ module rlb_ssn_formal_ctrl
       .HOST_OUT_LANES(HOST_OUT_LANES),
       .MAX_PACKET_BITS(MAX_PACKET_BITS),
       .NETWORK_LATENCY(NETWORK_LATENCY)
-  ) unit (.*);
+  ) unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_start(apb_start),
+      .apb_abort(apb_abort),
+      .session(session),
+      .host(host),
+      .finished(finished),
+      .host_fail(host_fail),
+      .capture(capture)
+  );
 
   // Recompute the start check from the specification's causes
   logic [CFG_ERROR_WIDTH-1:0] causes;

@@ -28,7 +28,17 @@ module rlb_ssn_formal_done
       .HOST_OUT_LANES(HOST_OUT_LANES),
       .MAX_PACKET_BITS(MAX_PACKET_BITS),
       .NETWORK_LATENCY(NETWORK_LATENCY)
-  ) unit (.*);
+  ) unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_start(apb_start),
+      .apb_abort(apb_abort),
+      .session(session),
+      .host(host),
+      .finished(finished),
+      .host_fail(host_fail),
+      .capture(capture)
+  );
 
   // Recompute the end condition from the shadow modes
   logic [NUM_HOSTS-1:0] active;

@@ -35,7 +35,25 @@ module rlb_ssn_formal_scan
   rlb_ssn_formal_scan_unit #(
       .IN_LANES (IN_LANES),
       .OUT_LANES(OUT_LANES)
-  ) unit (.*);
+  ) unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .session(session),
+      .host(host),
+      .clear(clear),
+      .start(start),
+      .abort(abort),
+      .slice_valid(slice_valid),
+      .kind(kind),
+      .last_shift(last_shift),
+      .slice(slice),
+      .chan_out(chan_out),
+      .chan_in(chan_in),
+      .scan_en(scan_en),
+      .shift_en(shift_en),
+      .capture_en(capture_en),
+      .result(result)
+  );
 
   // Start from reset
   logic initialized = 1'b0;
@@ -51,7 +69,18 @@ module rlb_ssn_formal_scan
 
   assign active = host.mode == MODE_UNLOAD || host.mode == MODE_COMPARE;
 
-  rlb_ssn_formal_phase #(.NUM_HOSTS(NUM_HOSTS)) u_phase (.*);
+  rlb_ssn_formal_phase #(
+      .NUM_HOSTS(NUM_HOSTS)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .start(start),
+      .abort(abort),
+      .leave(leave),
+      .checking(checking),
+      .running(running)
+  );
 
   // Hold the shadow except at its load and at reset
   logic previous_valid;
@@ -59,7 +88,18 @@ module rlb_ssn_formal_scan
   logic previous_clear;
   logic previous_start;
 
-  rlb_ssn_formal_host_shadow #(.ZERO_AFTER_RESET(1'b0)) u_shadow (.*);
+  rlb_ssn_formal_host_shadow #(
+      .ZERO_AFTER_RESET(1'b0)
+  ) u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .session(session),
+      .host(host),
+      .previous_valid(previous_valid),
+      .previous_reset(previous_reset),
+      .previous_clear(previous_clear)
+  );
 
   always_ff @(posedge clk) previous_start <= start;
 
@@ -118,10 +158,22 @@ module rlb_ssn_formal_scan
   rlb_ssn_formal_host_start #(
       .IN_LANES (IN_LANES),
       .OUT_LANES(OUT_LANES)
-  ) u_start (.*);
+  ) u_start (
+      .start(start),
+      .session(session),
+      .host(host)
+  );
 
   // Hand over slices of a running session only, up to its trailer
-  rlb_ssn_formal_slices u_slices (.*);
+  rlb_ssn_formal_slices u_slices (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .running(running),
+      .slice_valid(slice_valid),
+      .kind(kind),
+      .last_shift(last_shift)
+  );
 
   always_comb begin
     leave_after_finish : assume (!(leave && running) || result.finished || !active);
@@ -211,8 +263,7 @@ module rlb_ssn_formal_scan
       lemma_trailer : assert (trailer_line == {unit.dut.finishing_q, unit.dut.trailer_q});
       lemma_since : assert (!window_q || (running_q && since_q < window));
       lemma_halted : assert (!halted_q || !running_q);
-      lemma_check :
-      assert (!checking || (!finished_q && trailer_line == '0 && !running_q));
+      lemma_check : assert (!checking || (!finished_q && trailer_line == '0 && !running_q));
       lemma_phase : assert (!running_q || (running && !finished_q));
       lemma_legal :
       assert (!running_q || (active && session.settle != '0 && session.pulses != '0 &&

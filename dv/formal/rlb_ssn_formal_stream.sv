@@ -86,14 +86,34 @@ module rlb_ssn_formal_stream
   logic checking;
   logic running;
 
-  rlb_ssn_formal_phase #(.NUM_HOSTS(NUM_HOSTS)) u_phase (.*);
+  rlb_ssn_formal_phase #(
+      .NUM_HOSTS(NUM_HOSTS)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .start(start),
+      .abort(abort),
+      .leave(leave),
+      .checking(checking),
+      .running(running)
+  );
 
   // Hold the shadow except at its load and at reset
   logic previous_valid;
   logic previous_reset;
   logic previous_clear;
 
-  rlb_ssn_formal_host_shadow u_shadow (.*);
+  rlb_ssn_formal_host_shadow u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .session(session),
+      .host(host),
+      .previous_valid(previous_valid),
+      .previous_reset(previous_reset),
+      .previous_clear(previous_clear)
+  );
 
   // Count the cycles since the shadow last changed
   logic [1:0] stable_q = '0;
@@ -131,7 +151,11 @@ module rlb_ssn_formal_stream
   rlb_ssn_formal_host_start #(
       .IN_LANES (IN_LANES),
       .OUT_LANES(OUT_LANES)
-  ) u_start (.*);
+  ) u_start (
+      .start(start),
+      .session(session),
+      .host(host)
+  );
 
   always_comb begin
     if (start) begin

@@ -37,15 +37,15 @@ module rlb_ssn_regfile_checker
 );
 
   // Model the register table from the pins
-  logic                       decision;
-  logic                       write;
-  logic                       refused;
-  logic         [       31:0] written;
-  logic         [       31:0] read_value;
-  session_cfg_t               staging_model;
-  session_cfg_t               shadow_model;
-  host_cfg_t                  host_model       [NUM_HOSTS];
-  host_cfg_t                  host_shadow_model[NUM_HOSTS];
+  logic                         decision;
+  logic                         write;
+  logic                         refused;
+  logic         [         31:0] written;
+  logic         [         31:0] read_value;
+  session_cfg_t                 staging_model;
+  session_cfg_t                 shadow_model;
+  host_cfg_t                    host_model       [NUM_HOSTS];
+  host_cfg_t                    host_shadow_model[NUM_HOSTS];
   logic         [IRQ_WIDTH-1:0] irq_status_model;
   logic         [IRQ_WIDTH-1:0] irq_enable_model;
 
@@ -56,7 +56,33 @@ module rlb_ssn_regfile_checker
       .HOST_OUT_LANES(HOST_OUT_LANES),
       .HOP_STAGES(HOP_STAGES),
       .MAX_PACKET_BITS(MAX_PACKET_BITS)
-  ) u_model (.*);
+  ) u_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .address(address),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .status(status),
+      .cfg_error(cfg_error),
+      .progress(progress),
+      .events(events),
+      .host_result(host_result),
+      .shadow_load(shadow_load),
+      .decision(decision),
+      .write(write),
+      .refused(refused),
+      .written(written),
+      .read_value(read_value),
+      .staging_model(staging_model),
+      .shadow_model(shadow_model),
+      .host_model(host_model),
+      .host_shadow_model(host_shadow_model),
+      .irq_status_model(irq_status_model),
+      .irq_enable_model(irq_enable_model)
+  );
 
   // Keep each read's value for its completion cycle
   logic        read_done_q;
