@@ -15,12 +15,12 @@ Targets not yet met or measured
      - Status
    * - Time of ``.ci/run``
      - The requirements aim at half an hour. On a fresh clone with an empty
-       ``HOME``, ``.ci/run`` took 48.6 minutes for 751 checks, on eight cores
-       shared with a layout run on five. The SRAM BIST coverage now comes
-       from the test runs instead of a second build and run, and the LBIST
-       model is compiled once, but the streaming-scan network's lint,
-       elaboration, tests, proof and mutants were added in the same tree. No
-       run on an otherwise idle machine was timed.
+       ``HOME``, ``.ci/run`` took 40.6 minutes for 823 checks, on eight cores
+       shared with two layouts (on three and six threads) and a synthesis
+       run. ``make ci`` now runs every check as a job of one pool of
+       ``nproc`` slots. A replay of the 751 check times of the previous run through
+       that pool on eight idle cores gives about 21 minutes. No run on an
+       otherwise idle machine was timed.
    * - Size of the large build
      - ``make synth-large`` maps the large build to 66,479 cells, above the
        plan's estimate of 30,000 to 40,000. The signature history and the
@@ -182,14 +182,6 @@ are its open targets and weaknesses.
    * - Item
      - Description
      - Corruption or hang
-   * - Layout and proofs
-     - ``make pnr-mbist_small`` lays out the small build only. The SoC build
-       is synthesized and timed only (``make synth-mbist_soc``), so its reset
-       paths through the APB refusal (design review, PT7) and its hold at the ports are not
-       measured after routing. The 60 ps skew allowance of the port
-       constraints is the LBIST block's figure, and the small build's own tree
-       measured 21.3 ps.
-     - Not yet measured for the SoC build.
    * - Gate-level checks
      - ``make gate-test-mbist_small`` and ``make gate-test-mbist_soc`` run
        three tests and one seed on each netlist, with zero-delay cell models
@@ -231,13 +223,13 @@ are its open targets and weaknesses.
      - None known.
    * - Setup phase inside an open APB access
      - ``mbist`` setup_in_access drives a setup phase in the decision cycle
-       of an open access seven times while the block is idle, on the small
-       and SoC builds with two seeds, and passes. Every open access
-       completes as addressed and the intruding setup writes nothing. The
-       test's intruding setup keeps the strobes and write data of the open
-       access. The bound APB checker reports a change of either in that
-       cycle as a protocol error, because what it would do to the open write
-       is not defined.
+       of an open access while the block is idle, and setup_in_session does
+       so in writes refused as busy or under ``LOCK``, in accepted writes and
+       in reads while a session runs, each time with a register of other
+       refusal rules. Both pass on the small and SoC builds with two seeds.
+       The intruding setup keeps the strobes and write data of the open
+       access, because the bound APB checker reports a change of either as a
+       protocol error.
      - None known.
    * - Reference model's faults
      - A coupling fault's victim never disturbs a further cell, address-decoder
@@ -295,12 +287,14 @@ are its open targets and weaknesses.
    * - Item
      - Description
      - Corruption or hang
-   * - Checks not yet run
-     - Line and branch coverage and cover points of ``rtl/ssn``, formal proofs
-       beyond the failing-compare count, layout and gate-level simulation have
-       not been run for this block. Both builds are synthesized and timed only
-       (``make synth-ssn_soc``, ``make synth-ssn_small``).
-     - Not yet measured.
+   * - Reach of the proofs and gate-level checks
+     - The formal proofs cover one unit each at small sizes, and no proof
+       covers a whole host, so the time from a session's last word to
+       ``done`` is proved only unit by unit (Verification, Streaming-scan
+       network, Formal proofs). At gate level each netlist runs four
+       top-level tests on one seed and a reset from X, with zero-delay cell
+       models (``make gate-test-ssn_soc``, ``make gate-test-ssn_small``).
+     - A limit of the checks.
    * - Saturation of the failing-compare count
      - No simulation reaches 2\ :sup:`32` failing compares, and Verilator
        5.052 ignores ``force`` on the count's flops, so the saturation is shown
@@ -321,16 +315,43 @@ are its open targets and weaknesses.
      - None at the block. A receiver that stops at ``done`` loses the last
        words.
    * - Reach of the tests
-     - Broadcast runs only where two hosts have the same lanes (the small
-       build, and hosts 0 and 1 of the SoC build). A separate abort can follow
-       a start no earlier than its cycle *R* + 3, because the start's own
-       access completes in *R* + 1. The node testbench sends no stray marker
-       while a host waits for its session's marker, and resets it only while a
-       stream runs. The model's self-test checks its random sessions against a
-       second derivation written from the same reading of the specification.
+     - A shared compare slice passes on every host only where the hosts have
+       the same lanes. On hosts of different lane counts the testbench cores
+       capture differently, so broadcast_lanes takes the expected bits from
+       one host's core, and the others fail as the model predicts. A separate
+       abort can follow a start no earlier than its cycle *R* + 3, and no W1C
+       meets the ``START_IGNORED`` event at one edge, because APB decisions
+       are at least three cycles apart. ``PATTERNS`` above 600 (up to
+       2\ :sup:`24`) is only start-checked, never run, because the testbench
+       holds each session's whole stream. The node testbench sends no stray
+       marker while a host waits for its session's marker, and resets it only
+       while a stream runs. The model's self-test checks its random sessions
+       against a second derivation written from the same reading of the
+       specification.
      - A limit of the tests.
+   * - Setup phase inside an open APB access
+     - apb_stray and cover_setup_in_access place a setup of another access
+       in the decision cycle of an open access, and reads_busy reads every
+       register while ``STATUS.BUSY`` is high, in sessions, drains and
+       refused starts' checks. apb_stray runs no refused start, so no stray
+       setup falls in a refused start's check. The deliberate register-file
+       fault that refused reads while busy has not been run against
+       reads_busy.
+     - None known.
+   * - Reach of the node and repeater checkers
+     - ``a_outside_unchanged`` states which bits a host may change, not their
+       values, which the node testbench and the top-level tests compare with
+       their own stream models. The ``ssn_stream`` proof states that property
+       and the take rule more weakly, with an out-bit region that ignores the
+       packet kind and the session end taken from the node, so the packet
+       kinds of both are checked in simulation only. The
+       repeater checker takes ``STAGES`` from the hop that it is bound to, so
+       a top that gives a hop the wrong stage count is caught only by the
+       top-level tests. At 0 stages it compares the hop's ports in one cycle,
+       which only a change of the hop's own assignments can break.
+     - None known.
    * - Size of the SoC build
-     - ``make synth-ssn_soc`` maps the SoC build to 32,632 cells and 4,961
+     - ``make synth-ssn_soc`` maps the SoC build to 32,559 cells and 4,961
        flops. Each node keeps its word in three internal stages and a
        registered set of position values for the next word, which the fixed
        latency of 4 and the one-cycle funnel call for.

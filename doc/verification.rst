@@ -2,7 +2,9 @@ Verification
 ============
 
 The design is checked at the levels below, all but the gate-level checks run by
-``make ci``. Expected values
+``make ci``. It runs every check as a make job of its own, one per core, starting
+with the longest builds, and runs ``make coverage`` after the tests whose data it
+reads. Expected values
 come from the C reference model (``dv/model``), which is written from the
 interface specification, or from another independent implementation, never
 from the RTL.
@@ -461,9 +463,11 @@ Running the faults
 ``make mutants`` first builds every testbench that the table names on an
 unchanged copy of the RTL and runs each named test there, so a test that fails
 on its own is reported instead of counted as a kill. It then runs one check per
-row, ``MUTANT_JOBS`` at a time (``nproc`` by default). A check copies ``rtl/``,
+row, side by side with the other checks, one per core. A check copies ``rtl/``,
 replaces the line, verilates the testbench into one compile unit, reuses the
-Verilator runtime objects of the baseline build, and runs the test. The table
+Verilator runtime objects of the baseline build, and runs the test. The
+top-level testbenches are compiled without optimization (``-O0``), because their
+tests end within seconds and the compile is most of a row's time. The table
 picks for every row the fastest test that should catch it: the unit
 testbenches for the pattern generator and the capture sequencer, and a short
 top-level test otherwise.
@@ -923,6 +927,11 @@ cycle, and its register reads with the specification's rules. You run one with
    * - A setup phase in the decision cycle of an open access
      - ``setup_in_access``
      - small, soc
+   * - A setup of a register with other refusal rules in the decision cycle of
+       a write refused as busy or under ``LOCK``, an accepted write and a read
+       while a session runs
+     - ``setup_in_session``
+     - small, soc
 
 Cover points
 ~~~~~~~~~~~~
@@ -1082,9 +1091,10 @@ the results and the comparison of the two flop models.
 Streaming-scan network
 ----------------------
 
-The streaming-scan network has its own reference model, testbenches, proof,
-mutant table and make targets, all run by ``make ci``. The model and the tests
-are written from its interface specification, and neither reads the RTL.
+The streaming-scan network has its own reference model, testbenches, proofs,
+mutant table and make targets, all run by ``make ci`` except the gate-level
+checks and the layout. The model and the tests are written from its interface
+specification, and neither reads the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1098,15 +1108,17 @@ are written from its interface specification, and neither reads the RTL.
        at equality with drifting slices, aborts, resets and gaps, and 60
        random sessions against a second derivation of the stream
      - ``make ssn-model-test``
-   * - Node testbench
+   * - Node and repeater testbenches
      - ``rlb_ssn_node`` at bus widths 8, 13, 32 and 64 against a bit-serial
-       implementation of the stream, over 120,000 packets per bus width
+       implementation of the stream, over 120,000 packets per bus width, and
+       ``rlb_ssn_hop`` at 0, 1 and 2 stages
      - ``make ssn-unit-test``
    * - Top-level tests
      - every core-side pin, ``ssn_out`` and the result ports every cycle
        against the model, and every register read back after each session, in
        the small and SoC builds, a 13-bit bus with two repeater stages on
-       every hop (odd) and a 64-bit bus (wide)
+       every hop (odd), a 64-bit bus (wide) and 16 hosts on a 64-bit bus
+       (c16, as the c16 lint build)
      - ``make ssn-top-test``
    * - Bound checkers
      - concurrent assertions of every unit (``rtl/ssn/checkers``), active in
@@ -1118,13 +1130,25 @@ are written from its interface specification, and neither reads the RTL.
        stages on every hop and lanes of 1 and 32, a 13-bit bus), and Yosys
        elaboration that keeps the hierarchy while reading
      - ``make ssn-lint``, ``make ssn-elab``
-   * - Formal proof
-     - the failing-compare count never decreases, steps by at most one and
-       holds at its maximum
-     - ``make formal-ssn_count``
+   * - Coverage
+     - line and branch coverage of ``rtl/ssn`` and the cover points, from the
+       top-level tests
+     - ``make coverage`` (its ``ssn-coverage`` part)
+   * - Formal proofs
+     - the failing-compare count, the latency of the repeater stages and the
+       node, every bus bit outside the out bits unchanged, every slice bit at
+       its place in its slice and on its ``chan_in`` lane, the start check's
+       outcome and causes, the abort drain, the capture window, the session
+       end and the register file
+     - ``make formal`` (the ``ssn_*`` proofs)
    * - Mutants
      - 30 deliberate one-line faults of the block's own draw
      - ``make ssn-mutants``
+   * - Gate level
+     - the small and SoC builds' netlists under the top-level testbench, and
+       reset from X in Icarus Verilog
+     - ``make gate-test-ssn_small`` and ``make gate-test-ssn_soc`` (outside
+       CI, after ``make synth-ssn_small`` and ``make synth-ssn_soc``)
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -1136,10 +1160,10 @@ cycles that the specification's Timing section gives. It also holds the start
 check, the session, abort and drain cycles, the registers' values cycle by
 cycle, and the testbench core model. A core is a set of scan chains of
 programmable lengths behind its host's lanes, with a capture function that
-mixes every chain bit into the captured state, and an optional stuck flop. Each
-host has two cores of the same code: the testbench's, driven by the RTL's pins,
-and the model's own, driven by the predicted pins. The model stops with an
-error when an active host's core has a chain longer than the session's
+mixes every chain bit into the captured state, and an optional stuck flop.
+Each host has two cores of the same code, the testbench's, driven by the RTL's
+pins, and the model's own, driven by the predicted pins. The model stops with
+an error when an active host's core has a chain longer than the session's
 ``SHIFT_LENGTH``.
 
 Top-level tests
@@ -1148,8 +1172,8 @@ Top-level tests
 ``dv/tests/cases/ssn_tests.list`` names each test with its build and seed.
 Every test builds its streams from random core data and random slice contents
 (expected bits from the model's own cores, with random masks), starts the
-design's flops from random values and runs with the bound checkers. Besides the
-model, the testbench checks by itself that every bus bit outside the unload
+design's flops from random values and runs with the bound checkers. Apart from
+the model, the testbench checks by itself that every bus bit outside the unload
 slices leaves the network unchanged after ``NETWORK_LATENCY`` cycles, and that
 every slice bit reaches its ``chan_in`` lane exactly once and in order.
 
@@ -1159,7 +1183,7 @@ every slice bit reaches its ``chan_in`` lane exactly once and in order.
    * - Test
      - What it checks
    * - registers
-     - the register map, strobes and refusals around one session
+     - the register map, strobes and refusals, with no session run
    * - unload_basic, compare_basic, mixed_modes, one_host
      - sessions in unload and compare mode, both side by side, and every host
        off but one
@@ -1199,45 +1223,787 @@ every slice bit reaches its ``chan_in`` lane exactly once and in order.
    * - targets
      - the bus rate, the latencies, the shift count and the capture timing,
        printed as ``TARGET`` lines
-   * - random
-     - random configurations, gaps, masks and aborts, with register reads while
-       sessions run
+   * - random, random_long
+     - 6 or 40 sessions of random configurations, gaps, masks and aborts,
+       with register reads while sessions run
+   * - reset_phases
+     - ``rst_n`` low for one to three cycles at every cycle listed below and
+       in the first, middle and last cycle of an abort's drain, then an access
+       (a read, a configuration write, ``START``, a W1C or an ``IRQ_ENABLE``
+       write) and a bus word in the first cycle after it, and a full session
+   * - abort_meet
+     - an abort, alone or written with ``START``, at every cycle listed below,
+       then a restart arbitrated in the first idle cycle after the drain
+   * - irq_meet
+     - a W1C of ``IRQ_STATUS`` with every byte or with byte 0 off, and an
+       ``IRQ_ENABLE`` write, one edge before, at and after the ``DONE`` and
+       ``FAIL`` events at *E*, the ``ABORT`` event at the end of a drain and
+       the ``CFG_ERR`` events at *K*
+   * - busy_edges
+     - configuration writes, starts and aborts in the last busy and the first
+       idle cycle of a refused start (*K* − 1 and *K*), of a drain and of a
+       session (*E* − 1 and *E*), a configuration write in *R* + 3, an abort
+       after ``done``, and ``CTRL`` writes with byte 0 off
+   * - back_to_back
+     - starts arbitrated in *E* of the previous session, one field written in
+       *E* with the start three cycles later, and new configurations written
+       from the first idle cycle after an abort
+   * - field_extremes
+     - the smallest and the largest legal value of every field together, in
+       sessions and beside one refused field, a one-bit slice at the last
+       packet bit, ``SHIFT_LENGTH`` 4,096 with ``SETTLE`` 255 and four
+       pulses, ``CAPTURE_PACKETS`` 4,095 and 0, and 600 patterns
+   * - cfg_fields
+     - 200 starts with fields at zero, one, the limit, one past it and the
+       largest value the field holds, all at once or one or two in a legal
+       setup, refused with exactly the model's causes
+   * - broadcast_lanes
+     - compare hosts of different lane counts on one slice and on overlapping
+       slices, beside an unload host, and ``IN_BITS`` above the narrowest
+       host's lanes refused
+   * - soak, soak_long
+     - 150 or 500 random sessions with shared compare slices, slices that fill
+       nearly the whole packet, gaps, masks, aborts, resets, starts arbitrated
+       in *E*, refused starts, and starts and configuration writes while busy
+   * - apb_stray
+     - the register map and mixed sessions with a setup of another access in
+       the decision cycle of two accesses in five, which must be ignored
+   * - reads_busy
+     - every register read at random cycles of running sessions, in the drain
+       of an abort and in the check of a refused start, with its value and
+       ``pslverr``
+   * - cover_abort_drain, cover_reset_drain
+     - a second abort and a start in an abort's drain, and a reset in a drain
+       followed by an access and a bus word in the first cycle after it
+   * - cover_setup_in_access
+     - ``penable`` dropped in the decision cycle of an open access with a write
+       of other data to ``SHIFT_LENGTH``, which the read-back must show
+       changed nothing
 
-Formal proof
+reset_phases, abort_meet, irq_meet and busy_edges first run a reference session
+at full rate, whose timeline then repeats exactly from any request cycle *R*.
+They place their requests one cycle before, at and after each of these cycles:
+the start's setup, decision and arbitration cycles, *R* + 2, *K*, *A*, word 0,
+*E* and *E* + ``NETWORK_LATENCY`` / 2, and for the two lowest and the two
+highest active hosts the first shift, the last shift of the first load, the
+first capture pulse, the rise of ``scan_en`` after it, the first final unload
+shift, the cycle in which the host sees its trailer word and the cycle in
+which ``FINISHED`` is set. An abort cannot be placed before *R* + 3 (Known
+issues, Streaming-scan network).
+
+Coverage
+~~~~~~~~
+
+Coverage is collected as for the other two blocks. Every top-level testbench
+build of ``make test`` (``SSN_TB_BUILDS`` in ``dv/ssn/tb/tb.mk``) is built with
+``--coverage-line`` and ``--coverage-user``, and every listed test run writes
+its own data file, named after its check, to ``build/coverage/ssn/data``.
+``make coverage`` measures the block in its ``ssn-coverage`` part and runs no
+test. It needs a data file for every listed run that is not marked ``known``.
+``scripts/coverage_report.py`` reports the files of ``rtl/ssn`` (``--rtl
+rtl/ssn``) with the exclusions of ``dv/coverage/ssn_exclusions.tsv``, the same
+90% limit for lines and branches, and the cover points of
+``rtl/ssn/checkers``, whose line coverage ``dv/coverage/coverage.vlt`` turns
+off. The check fails when a data file is missing, when the register file,
+controller, node, scan unit or repeater stages have no records, or for the
+reasons given for the LBIST block. ``build/coverage/ssn/report.txt`` gives
+every count and ``build/coverage/ssn/unhit.txt`` every unhit line and arm.
+
+The node and repeater testbenches are built without coverage and leave no
+data. The top-level runs alone reach every line and branch of
+``rlb_ssn_node`` and ``rlb_ssn_hop``, and instrumented builds of the seven unit
+configurations with their 120,000-packet runs would lengthen CI.
+
+The three exclusions cover code that cannot run in the block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Code
+     - Reason
+   * - ``default`` arm of the state register in ``rlb_ssn_ctrl``
+     - the register only ever loads one of its five named states
+   * - ``default`` arm of the capture-window state in ``rlb_ssn_scan``
+     - all four encodings of the two-bit state are named
+   * - ``host_build_word`` in ``rlb_ssn_regfile``
+     - a constant function, called at elaboration only
+
+Measured by ``make ssn-top-test`` followed by ``make ssn-coverage``, which
+``make test`` and ``make coverage`` run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rlb_ssn_ctrl``
+     - 184 of 184 (100.0%)
+     - 212 of 212 (100.0%)
+   * - ``rlb_ssn_hop``
+     - 13 of 13 (100.0%)
+     - 15 of 15 (100.0%)
+   * - ``rlb_ssn_node``
+     - 177 of 177 (100.0%)
+     - 203 of 203 (100.0%)
+   * - ``rlb_ssn_regfile``
+     - 148 of 148 (100.0%)
+     - 172 of 172 (100.0%)
+   * - ``rlb_ssn_scan``
+     - 131 of 131 (100.0%)
+     - 152 of 153 (99.3%)
+   * - Total
+     - 653 of 653 (100.0%)
+     - 754 of 755 (99.9%)
+
+Continuous assignments without a conditional operator have no count, so
+``rlb_ssn_host`` and ``rlb_ssn_top`` have no records, and the line figure
+covers procedural code and conditional assignments only. Every one of the 85
+cover points is hit, from the 172 runs of the list that are not marked
+``known``. The one unhit branch arm is the hold of the failing-compare
+count at 0xFFFF_FFFF (the ``else`` of ``if (fail_count_q != '1)``), which
+needs 2\ :sup:`32` failing compares. ``make formal-ssn_count`` proves it
+(Known issues, Streaming-scan network).
+
+Coverage makes the tests slower and their builds longer. The small and SoC
+rows of the test list were run one at a time with binaries built by ``make
+build/ssn_tb/<build>/Vtb_ssn_top``, once as is and once under ``COVERAGE=0``,
+alternating for six rounds on the same machine while a layout ran beside
+them. The table gives the mean wall time of a round:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Runs
+     - Without coverage
+     - With coverage
+     - Ratio
+   * - small
+     - 53
+     - 2.77 s
+     - 5.07 s
+     - 1.83
+   * - SoC
+     - 29
+     - 3.07 s
+     - 5.27 s
+     - 1.72
+
+The CPU time grows by the same factors (1.80 and 1.79). The builds of the
+small testbench ran beside the layout in 109 s and 183 s with coverage and in
+139 s and 125 s without, so the load hides the cost of the instrumented
+build. In ``make ci`` the five coverage builds and the runs share the job
+slots of the other checks, and each run starts as soon as its build is done.
+
+Cover points
 ~~~~~~~~~~~~
 
-``dv/formal/ssn_count.sby`` proves the failing-compare count of
-``rlb_ssn_scan`` at two lanes, from any initial value of every register, with
-the unit's inputs held to its contract by assumptions. k-induction with
-smtbmc and Yices proves that between two cycles without a reset or a clear the
-count never decreases, grows by at most one, and stays at 0xFFFF_FFFF once
-there. A cover task shows that the assumptions reach the maximum. With the
-count made to wrap in a copy of the RTL, the proof fails with a trace. The
-bound assertions ``a_count_monotonic``, ``a_count_step`` and
-``a_count_saturates`` state the same in every simulation, which never reaches
-the maximum.
+The cover points are in ``rtl/ssn/checkers/rlb_ssn_*_cover.sv``, one file per
+unit that sees the event, bound like the checkers and listed in
+``rtl/ssn/checkers/rlb_ssn_checkers.f``. The points of the node and scan unit
+are bound to every host, and their hits are summed over the hosts, builds and
+tests. The points of a session end (``finish`` or ``finish_done``) count only
+sessions that ran to their end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Cover point
+     - Event
+     - Hits
+   * - ``rlb_ssn_ctrl_cover.c_cfg_error_no_host`` to ``c_cfg_error_mode`` (11
+       points)
+     - each ``CFG_ERROR`` cause, bits 0 to 10, in a refused start
+     - 176, 579, 352, 502, 421, 639, 512, 404, 568, 262, 292
+   * - ``c_window_at_equality``, ``c_window_refused_alone``
+     - a start accepted with (``C`` + 1) · ``PACKET_BITS`` equal to ``WINDOW``
+       · ``BW``, and one refused for the window alone
+     - 668, 132
+   * - ``c_unload_session_end``, ``c_compare_session_end``,
+       ``c_mixed_session_end``, ``c_off_host_beside_active``
+     - sessions ending with every active host in unload mode, in compare mode,
+       in both, and with a host off
+     - 979, 872, 2158, 2184
+   * - ``c_broadcast_session_end``, ``c_compare_overlap_end``
+     - sessions ending with two compare slices that coincide, and that overlap
+       in part
+     - 29, 170
+   * - ``c_session_pass``, ``c_session_fail``
+     - sessions ending with ``pass`` and with ``fail``
+     - 3735, 274
+   * - ``c_start_busy``, ``c_start_in_drain``, ``c_start_with_abort_busy``,
+       ``c_start_with_abort_idle``
+     - starts ignored while busy and in a drain, and ``START`` with ``ABORT``
+       on a busy and an idle block
+     - 440, 50, 338, 6
+   * - ``c_start_in_last_busy_cycle``, ``c_start_as_done_rises``,
+       ``c_start_after_drain``
+     - starts arbitrated in *E* − 1, in *E*, and in the first cycle after a
+       drain
+     - 3, 375, 311
+   * - ``c_abort_in_check``, ``c_abort_meets_decision``,
+       ``c_abort_meets_refusal``, ``c_abort_in_settle``
+     - aborts arbitrated during the check, in *K* − 1, in *K* − 1 of a refused
+       start, and between *B* and *A*
+     - 15, 13, 5, 18
+   * - ``c_abort_marker_in_flight``, ``c_abort_in_last_busy_cycle``,
+       ``c_abort_as_done_rises``
+     - aborts while the marker is still in the network, in *E* − 1, and in *E*
+     - 430, 13, 9
+   * - ``c_abort_during_drain``, ``c_idle_abort``
+     - a second abort during a drain, and an abort of an idle block
+     - 8, 24
+   * - ``c_reset_in_run``, ``c_reset_during_drain``
+     - ``rst_n`` falling in a session and during a drain
+     - 537, 20
+   * - ``rlb_ssn_node_cover.c_packet_equals_bus``, ``c_packet_at_max``
+     - sessions ending with ``PACKET_BITS`` equal to ``BW`` and to
+       ``MAX_PACKET_BITS``
+     - 1063, 41
+   * - ``c_slice_at_packet_start``, ``c_slice_at_packet_end``,
+       ``c_slice_longer_than_word``
+     - sessions ending with a slice at packet bit 0, ending at ``PACKET_BITS``,
+       and longer than a word
+     - 1401, 129, 585
+   * - ``c_two_runs_in_word``, ``c_complete_in_run_b``, ``c_word_inside_slice``
+     - a word that ends one slice and starts the next, a slice completed by run
+       B, and a word wholly inside a slice
+     - 28293, 141649, 59216
+   * - ``c_insert_two_runs``, ``c_insert_previous_sample``
+     - out bits inserted into both runs of a word, and from the shift before
+     - 2718, 211018
+   * - ``c_marker_on_idle_slot``, ``c_gap_in_session``, ``c_gap_run``
+     - the marker on a slot with ``ssn_in_valid`` low, a gap after word 0, and
+       two idle slots in a row
+     - 3879, 396725, 98263
+   * - ``c_abort_before_word_0``, ``c_abort_in_first_load``,
+       ``c_abort_in_later_load``, ``c_abort_in_capture_packets``,
+       ``c_abort_in_final_unload``, ``c_abort_in_trailer``
+     - aborts before word 0, in the first and a later load, in capture packets,
+       in the final unload and at the trailer
+     - 1520, 482, 427, 716, 285, 55
+   * - ``rlb_ssn_scan_cover.c_unload_host_finished``,
+       ``c_compare_host_finished``
+     - hosts finishing in unload and in compare mode
+     - 6601, 6875
+   * - ``c_shift_length_one``, ``c_shift_length_max``, ``c_patterns_one``
+     - hosts finishing with ``SHIFT_LENGTH`` 1 and 4,096, and ``PATTERNS`` 1
+     - 409, 11, 1230
+   * - ``c_pulses_1``, ``c_pulses_2``, ``c_pulses_3``, ``c_pulses_4``,
+       ``c_settle_one``
+     - capture windows with 1 to 4 pulses, and with ``SETTLE`` 1
+     - 13256, 20259, 6308, 6032, 10020
+   * - ``c_shift_back_to_back``, ``c_shift_at_window_end``
+     - shifts in consecutive cycles, and a shift exactly ``SETTLE`` cycles
+       after ``scan_en`` rose at the end of a capture window
+     - 148090, 14092
+   * - ``c_compare_pass``, ``c_first_fail``, ``c_fail_count_step``,
+       ``c_masked_mismatch``
+     - compares that pass, fail first, fail again, and differ on masked lanes
+       only
+     - 130543, 413, 4324, 1707
+   * - ``c_abort_in_capture_window``
+     - an abort inside a capture window
+     - 469
+   * - ``rlb_ssn_regfile_cover.c_config_write_busy``,
+       ``c_partial_strobe_write``, ``c_unmapped_access``
+     - configuration writes refused while busy, writes with some strobes low,
+       and unmapped accesses
+     - 927, 187, 5157
+   * - ``c_result_read_busy``, ``c_status_read_busy``
+     - result and ``STATUS`` reads while busy
+     - 8127, 108
+   * - ``c_irq_clear_meets_event``
+     - a W1C that meets an event on the same bit
+     - 19
+   * - ``c_setup_in_access``
+     - a setup phase in the decision cycle of an open access
+     - 531
+   * - ``c_reset_in_write_decision``, ``c_reset_in_write_completion``,
+       ``c_access_after_reset``
+     - ``rst_n`` low in the decision and the completion cycle of a write, and
+       an access whose setup phase is the first cycle after a reset
+     - 14, 14, 749
+
+Formal proofs
+~~~~~~~~~~~~~
+
+Each proof runs in ``make formal`` on one unit at small sizes, with the unit's
+inputs held to its contract by assumptions, and ``make formal-NAME`` runs one
+(for example ``make formal-ssn_stream``). Every proof is unbounded. smtbmc with
+Yices proves the first five by k-induction. Their induction length covers the
+unit's pipeline once the harness's lemmas tie the unit's counters and position
+registers to the harness's own. ``ssn_done`` and ``ssn_regfile`` are proved by
+abc pdr, which needs neither an induction length nor lemmas, and each also has
+a cover task that reaches the cases it proves. The count and repeater proofs
+start from any value of every register. The others start from a reset in the
+first cycle and take free reset, configuration and request inputs after it,
+and the data flops without reset start from any value. The times in brackets
+are those of ``make formal-NAME`` in one run of the seven proofs side by side
+(``make -j7``) while the machine ran other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 26 20
+
+   * - Proof
+     - Property
+     - Unit, size and induction length
+     - Bound assertions
+   * - ``ssn_count``
+     - between two cycles without reset or clear the failing-compare count
+       never decreases, grows by at most one, and stays at 0xFFFF_FFFF once
+       there, and a cover task reaches the maximum
+     - ``rlb_ssn_scan``, two lanes, 4 (10 s)
+     - ``a_count_monotonic``, ``a_count_step``, ``a_count_saturates``
+   * - ``ssn_hop``
+     - valid and marker leave exactly ``STAGES`` cycles after they enter, a
+       valid word's data unchanged, and the valid and marker of a word in a
+       reset cycle lost
+     - ``rlb_ssn_hop``, 8-bit bus, 0, 1 and 2 stages, 4 (9 s)
+     - ``a_latency``, ``a_data``
+   * - ``ssn_stream``
+     - valid and marker leave 4 cycles after they enter, every bit of a valid
+       word outside the out bits of an unload slice leaves unchanged, no bit
+       of a word seen in or after the cycle before an abort request changes,
+       the node takes exactly the valid words from the marker on,
+       hands over a slice exactly after the word that holds its last bit,
+       and a picked bit of the stream reaches its own slice bit
+     - ``rlb_ssn_node`` on an 8-bit bus with ``MAX_PACKET_BITS`` 16 and 2/2
+       lanes, and on a 9-bit bus with ``MAX_PACKET_BITS`` 20 and 3/1 lanes,
+       6 (70 s)
+     - ``a_valid_latency``, ``a_marker_latency``, ``a_outside_unchanged``,
+       ``a_abort_words``, ``a_take_rule``, ``a_slice_at_end``,
+       ``a_slice_bits``
+   * - ``ssn_scan``
+     - one shift for every shift slice, with the slice's ``IN`` bits on
+       ``chan_in`` and the lanes from ``IN_BITS`` up low, ``chan_in`` held
+       between shifts and zero after a start, the capture window of the
+       specification cycle by cycle (``scan_en`` low exactly ``SETTLE``
+       cycles before the first pulse, ``CAPTURE_PULSES`` pulses, one idle
+       cycle, then ``SETTLE`` cycles of ``scan_en`` high without a shift), no
+       capture pulse while ``scan_en`` is high, ``FINISHED`` and the fall of
+       ``scan_en`` three cycles after the trailer's slice, and every core-side
+       output idle after an abort and outside a session
+     - ``rlb_ssn_scan``, 2/2 and 3/1 lanes, any ``SETTLE`` and
+       ``CAPTURE_PULSES``, 8 (24 s)
+     - ``a_shift_per_slice``, ``a_shift_only_after_slice``,
+       ``a_chan_in_slice``, ``a_chan_in_holds``, ``a_start``,
+       ``a_settle_before_capture``, ``a_pulse_count``,
+       ``a_scan_en_after_capture``, ``a_window_start``, ``a_shift_scan_en``,
+       ``a_capture_scan_en``, ``a_finished_after_trailer``,
+       ``a_abort_core``, ``a_idle_outside_session``
+   * - ``ssn_ctrl``
+     - a start is accepted only while idle, decided in cycle *K* − 1 unless an
+       abort comes first, launched exactly when every start-check cause is
+       clear (so no unload slice overlaps another active slice and every
+       slice ends inside the packet), and refused with ``CFG_ERROR`` equal to
+       the causes recomputed by the harness, and an abort that acts stops the
+       session at once, keeps ``ssn_active``, ``done`` and every new start
+       away for ``NETWORK_LATENCY`` cycles and then sets ``ABORTED`` and its
+       event
+     - ``rlb_ssn_ctrl`` with two and with three hosts on an 8-bit bus and
+       ``MAX_PACKET_BITS`` 16, 8 (66 s)
+     - ``a_start_only_idle``, ``a_decide_in_time``, ``a_launch_after_check``,
+       ``a_refuse_after_check``, ``a_launch_legal``, ``a_refusal_causes``,
+       ``a_refusal``, ``a_abort_strobe``, ``a_drain_length``,
+       ``a_drain_no_start``, ``a_abort_event``
+   * - ``ssn_done``
+     - in a cycle *F* in which ``ssn_active`` is high, every active host's
+       ``FINISHED`` is set and no abort acts, the controller raises the
+       ``DONE`` event, and the ``FAIL`` event exactly when a host in compare
+       mode has ``FAIL`` set, and in *F* + 1 ``done`` is high with ``pass``
+       or ``fail`` from those hosts while ``ssn_active``, ``BUSY`` and
+       ``STATUS.ACTIVE`` are low. Before *F*, ``ssn_active`` and ``BUSY``
+       stay high and ``done`` low, ``done`` rises only at a session end or a
+       refusal, and ``done``, ``pass`` and ``fail`` hold until a start is
+       accepted
+     - ``rlb_ssn_ctrl`` with two and with three hosts on an 8-bit bus and
+       ``MAX_PACKET_BITS`` 16, ``FINISHED`` set only while ``ssn_active`` is
+       high and cleared at a start, ``FAIL`` free, abc pdr (54 s)
+     - ``a_end_event``, ``a_done_all_finished``, ``a_session_result``,
+       ``a_end_when_finished``, ``a_end_result``, ``a_active_until_end``,
+       ``a_active_while_busy``, ``a_active_done_exclusive``,
+       ``a_event_before_done``, ``a_result_held``
+   * - ``ssn_regfile``
+     - every staged register, its shadow, ``IRQ_ENABLE`` and ``IRQ_STATUS``
+       equal a model written from the register table. An accepted write
+       changes only the strobed bytes of its own register, and a refused
+       write or a read changes nothing. An event on an ``IRQ_STATUS`` bit
+       wins over a W1C of that bit at the same edge. ``pready`` follows each
+       decision cycle by one cycle, with ``pslverr`` exactly when the access
+       is unmapped or a configuration write while ``BUSY`` is high. A read
+       returns the register's value in its decision cycle and ``prdata`` is
+       zero otherwise. START and ABORT reach the controller only from an
+       accepted ``CTRL`` write with their bit written as one, and ``irq``
+       follows ``IRQ_STATUS & IRQ_ENABLE`` by one cycle
+     - ``rlb_ssn_regfile`` of the small build and of a 13-bit bus with three
+       hosts of 1/32, 32/1 and 5/7 lanes, APB inputs free in every cycle,
+       controller side free, abc pdr (64 s)
+     - ``a_staging_model``, ``a_shadow_model``, ``a_host_staging_model``,
+       ``a_host_shadow_model``, ``a_irq_enable_model``,
+       ``a_irq_status_model``, ``a_read_data``, ``a_command_bits``, and in
+       ``rlb_ssn_apb_checker`` ``s_one_wait_state``, ``s_ready_after_wait``,
+       ``s_error_with_ready``, ``r_unmapped_refused``,
+       ``r_busy_write_refused``, ``r_mapped_read_accepted``,
+       ``r_mapped_write_accepted``, ``r_rdata_zero_idle``,
+       ``r_command_in_decision``, ``r_start_forwarded``,
+       ``r_abort_forwarded`` and ``r_irq_follows_status``
+
+Together, ``ssn_ctrl`` and ``ssn_stream`` give the block's exclusive ownership
+of the out bits. A session runs only when no unload slice overlaps another
+active slice, and a node changes no bit outside its own out bits.
+
+Three proofs give the abort bound of the specification. Every core-side output
+is idle from cycle *Q* + 2 (``ssn_scan``), no word that a host sees from
+*Q* − 1 on changes (``ssn_stream``), and ``ssn_active`` is low from *Q* + 2
+and the block idle after a drain of ``NETWORK_LATENCY`` cycles (``ssn_ctrl``).
+
+The end of a session follows from four proofs. A host hands over its trailer's
+slice after the word that holds its last bit (``ssn_stream``) and sets
+``FINISHED`` three cycles later (``ssn_scan``). ``done`` rises, and
+``ssn_active`` and ``BUSY`` fall, one cycle after the last active host's
+``FINISHED`` (``ssn_done``), which is cycle *W* + 5, where *W* is the cycle in
+which the last host to finish sees the word that completes its trailer.
+``IRQ_STATUS.DONE`` is set in that same cycle, and ``irq`` one cycle later
+when it is enabled (``ssn_regfile``).
+
+The proofs leave these to the top-level tests:
+
+* ``ssn_stream`` takes the end of a session at the trailer from the node
+  itself, and checks the kind of each slice only through the scan unit's
+  proof, because the packet kinds need the session's counters, which the
+  model compares in every top-level test.
+* ``ssn_ctrl`` proves the start check for packets of up to 31 bits and up to
+  7 capture packets only, because the solver cannot match the harness's
+  capture-window product with the controller's at full width in the time that
+  CI allows. ``ssn_done`` shares those assumptions, although the end of a
+  session depends on neither field.
+* ``ssn_scan`` assumes that no shift slice arrives inside a capture window or
+  within ``SETTLE`` cycles of a start, as the specification's capture-window
+  inequality promises, and ``ssn_ctrl`` proves only that the start check
+  refuses a configuration that breaks the inequality.
+* ``ssn_done`` takes ``FINISHED`` and ``FAIL`` of the hosts as free inputs
+  within the host contract, and ``ssn_regfile`` takes the controller's
+  status, events and ``shadow_load`` as free inputs, so neither proves the
+  other side of its interfaces.
+* No proof covers a whole host with its node and scan unit together, so the
+  time from a session's last word to ``done`` rests on the chain of unit
+  proofs above and on the top-level tests.
+
+The harnesses share their common parts as modules of ``dv/formal``.
+``ssn_ctrl`` and ``ssn_done`` share the controller under proof and the
+assumptions on its shadow configuration (``rlb_ssn_formal_ctrl_unit.sv``,
+``rlb_ssn_formal_shadow.sv``). ``ssn_count``, ``ssn_scan`` and ``ssn_stream``
+share the session phase with the rules for ``ctl``, and the held shadow and the
+start configuration of one host (``rlb_ssn_formal_phase.sv``,
+``rlb_ssn_formal_host_shadow.sv``, ``rlb_ssn_formal_host_start.sv``).
+``ssn_count`` and ``ssn_scan`` also share the scan unit under proof and the
+rules for its slices (``rlb_ssn_formal_scan_unit.sv``,
+``rlb_ssn_formal_slices.sv``).
+
+``ssn_regfile`` and the bound ``rlb_ssn_regfile_checker`` take the same
+register model, ``rtl/ssn/checkers/rlb_ssn_regfile_model.sv``, so the proof
+and the top-level tests compare the register file with one model.
+
+The proofs were shown to fail on the faults below. These are deliberate test
+bugs, each planted in a copy of the RTL under ``build/`` and never in the
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Proof
+     - Deliberate test fault
+     - Result
+   * - ``ssn_hop``
+     - the second stage's valid taken from the input instead of the first
+       stage
+     - FAIL, ``stage_valid`` in the base case with two stages
+   * - ``ssn_stream``
+     - run B of an insertion one bit too long (``<=`` for ``<``)
+     - UNKNOWN (induction fails on ``outside_unchanged``), and a bounded run
+       of depth 16 fails ``outside_unchanged`` with a trace
+   * - ``ssn_stream``
+     - run B's bits kept in a slice that run A completes
+     - UNKNOWN (induction fails on ``slice_taken``), and a bounded run of
+       depth 16 fails ``slice_taken`` with a trace
+   * - ``ssn_ctrl``
+     - the overlap compare of the host under test one bit short
+     - FAIL, ``start_outcome`` and ``refuse_outcome`` in the base case
+   * - ``ssn_ctrl``
+     - the drain one cycle short
+     - FAIL, ``lemma_drain_count`` in the base case, and a bounded run of
+       the two-host harness without that lemma fails ``drain_event`` with a
+       trace
+   * - ``ssn_scan``
+     - the settle count one cycle short
+     - UNKNOWN (induction fails on ``capture_window``), and a bounded run of
+       depth 16 fails ``capture_window`` with a trace
+   * - ``ssn_scan``
+     - ``chan_in`` loaded without the ``IN_BITS`` lane mask
+     - FAIL, ``chan_in_slice`` in the base case
+   * - ``ssn_done``
+     - the last host's ``FINISHED`` left out of the end condition
+     - FAIL, ``active_until_end`` and ``done_only_at_end`` at step 9
+   * - ``ssn_done``
+     - ``FAIL`` of an unload host counted in the session result
+     - FAIL, ``end_fail_event`` at step 9
+   * - ``ssn_done``
+     - ``ssn_active`` kept high at the session end
+     - FAIL, ``busy_in_session`` and ``end_result`` at step 10
+   * - ``ssn_regfile``
+     - ``HOST_OFFSET`` left out of the configuration registers refused while
+       busy
+     - FAIL, ``error_rule`` at step 3
+   * - ``ssn_regfile``
+     - a W1C of ``IRQ_STATUS`` applied after the events, so that it wins
+     - FAIL, ``irq_status_model`` at step 3
+   * - ``ssn_regfile``
+     - a read of ``IRQ_STATUS`` clearing the bits of its stale write data
+     - FAIL, ``irq_status_model`` at step 3
+   * - ``ssn_regfile``
+     - ``pslverr`` raised by a refusal outside a decision cycle
+     - FAIL, ``error_rule`` at step 2
+
+A proof whose induction fails ends in UNKNOWN, which ``make formal`` counts as
+a failure like FAIL. The base case runs only as many steps as the induction
+length, too few for a session to reach a capture window or the end of an
+insertion, so those faults were shown with a trace by a bounded run of the same
+harness. abc pdr finds a counterexample at any depth, so the faults of
+``ssn_done`` and ``ssn_regfile`` fail in the proof itself, and the steps above
+are those of the two-host and the small task. Their three-host and 13-bit tasks
+ended in ERROR on every fault, because sby's conversion of the pdr trace stops
+with an error there, as it does for ``mbist_pins``. ``make formal`` counts
+ERROR as a failure.
+
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound checkers hold the assertions named in the proof table and run in
+every simulation. The node checker counts the packet position, pattern and
+kind of every word with its own flops from ``ctl.start`` and the marker, so
+``a_take_rule`` and ``a_outside_unchanged`` follow the specification's
+alignment rule and let a host change only the out bits of its slice in
+shift-type packets. The repeater checker compares each
+hop's ports with its own delay line of ``STAGES`` cycles, at every stage count,
+and also runs in the repeater's unit testbench. The APB checker keeps its own
+model of the decision cycles and its own copy of each access's request, so a
+setup phase in the decision cycle of an open access starts no access for it.
+Each of the 20 properties changed to use that model fired on a deliberate
+test fault in a copy of the register file or of the testbench APB master, in a
+one-off run on the small build outside CI.
+
+The bound assertions of the proof table fired on the faults below, each in
+one top-level test of the small build, seed 1. These are deliberate test bugs.
+They were planted in copies of the RTL under ``build/``, each behind a plusarg
+of its copy only, and each copy was built once with the checkers and passes
+unload_basic and abort_phases with no plusarg. The rows of
+``a_outside_unchanged``, ``a_take_rule`` and the repeater checker were run
+against those checkers in the form described above. The rows from the last
+host's ``FINISHED`` on ran with ``+verilator+error+limit+50``, so they list
+every assertion that fired and not only the first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 22 34
+
+   * - Deliberate test fault
+     - Test
+     - Assertions that fired
+   * - hop without stages drops the marker
+     - unload_basic
+     - ``a_latency``
+   * - input stage drops valid, or inverts bit 0 of the data
+     - unload_basic
+     - ``a_latency``, ``a_data``
+   * - input stage keeps its valid through a reset
+     - reset_mid
+     - ``a_latency``
+   * - node sends valid or marker after three cycles
+     - unload_basic
+     - ``a_valid_latency``, ``a_marker_latency``
+   * - run B of an insertion one bit too long
+     - mixed_modes
+     - ``a_outside_unchanged``
+   * - out bits inserted into capture packets
+     - unload_basic
+     - ``a_outside_unchanged``
+   * - out bits inserted into the packet after the trailer, in the trailer's
+       last word
+     - soak
+     - ``a_outside_unchanged``
+   * - insertion decisions kept through an abort
+     - abort_phases
+     - ``a_abort_words``
+   * - node takes words before the marker
+     - unload_basic
+     - ``a_take_rule``
+   * - node stays armed after the trailer's slice
+     - unload_basic
+     - ``a_take_rule``, ``a_slice_at_end``, ``a_slice_bits``
+   * - slices completed in run B never handed over
+     - compare_basic
+     - ``a_slice_at_end``
+   * - run A funnelled one bit off
+     - unload_basic
+     - ``a_slice_bits``
+   * - settle count one cycle short
+     - unload_basic
+     - ``a_settle_before_capture``
+   * - ``scan_en`` raised with the first capture pulse
+     - unload_basic
+     - ``a_capture_scan_en``, ``a_scan_en_after_capture``
+   * - one capture pulse short
+     - unload_basic
+     - ``a_pulse_count``
+   * - ``scan_en`` never rises after the pulses
+     - unload_basic
+     - ``a_scan_en_after_capture``, ``a_shift_scan_en``
+   * - capture window not started after the last shift of a load
+     - unload_basic
+     - ``a_window_start``
+   * - shift of the last load packet dropped
+     - unload_basic
+     - ``a_shift_per_slice``
+   * - extra shift for the trailer
+     - unload_basic
+     - ``a_shift_only_after_slice``
+   * - lane 0 of ``chan_in`` inverted at a shift
+     - unload_basic
+     - ``a_chan_in_slice``
+   * - ``chan_in`` inverted at the start of a capture window
+     - unload_basic
+     - ``a_chan_in_holds``
+   * - ``scan_en`` and the window kept through an abort
+     - abort_phases
+     - ``a_abort_core``, ``a_idle_outside_session``
+   * - ``chan_in`` not zeroed at a start
+     - unload_basic
+     - ``a_start``
+   * - ``FINISHED`` one cycle early
+     - unload_basic
+     - ``a_finished_after_trailer``
+   * - start accepted while busy
+     - abort_sweep
+     - ``a_start_only_idle``
+   * - start accepted during the abort drain
+     - abort_sweep
+     - ``a_drain_no_start``
+   * - decision one cycle late
+     - unload_basic
+     - ``a_decide_in_time``, ``a_launch_after_check``
+   * - ignored start raises the refusal event
+     - abort_sweep
+     - ``a_refuse_after_check``
+   * - overlap compare one bit short
+     - cfg_refused
+     - ``a_launch_legal``
+   * - ``CFG_ERROR`` bits rotated by one
+     - cfg_refused
+     - ``a_refusal_causes``
+   * - refusal without ``fail``
+     - cfg_refused
+     - ``a_refusal``
+   * - abort strobe to the hosts dropped
+     - abort_phases
+     - ``a_abort_strobe``
+   * - drain one cycle short
+     - abort_phases
+     - ``a_drain_length``
+   * - abort event one cycle early
+     - abort_phases
+     - ``a_abort_event``
+   * - the last host's ``FINISHED`` left out of the end condition
+     - unload_basic
+     - ``a_active_until_end``, ``a_done_all_finished``
+   * - ``BUSY`` kept high at the session end
+     - unload_basic
+     - ``a_end_result``, ``a_done_not_busy``
+   * - end event dropped
+     - unload_basic
+     - ``a_end_event``, ``a_event_before_done``
+   * - ``done`` cleared by an abort that finds the block idle
+     - requests_meet
+     - ``a_result_held``
+   * - ``PACKET_BITS`` written while busy
+     - busy_writes
+     - ``a_staging_model``, ``r_busy_write_refused``,
+       ``r_refused_write_quiet``
+   * - ``HOST_OFFSET`` written while busy
+     - busy_writes
+     - ``a_host_staging_model``, ``r_busy_write_refused``,
+       ``r_host_staging_write``
+   * - session shadow not loaded at a start after a finished session
+     - back_to_back
+     - ``a_shadow_model``
+   * - host shadow not loaded at a start after a finished session
+     - back_to_back
+     - ``a_host_shadow_model``
+   * - W1C of ``IRQ_STATUS`` applied after the events
+     - irq_meet
+     - ``a_irq_status_model``, ``a_read_data``, ``r_event_wins``
+   * - a read of ``IRQ_STATUS`` clearing every bit
+     - irq_meet
+     - ``a_irq_status_model``
+   * - ``IRQ_ENABLE`` written without its strobes
+     - registers
+     - ``a_irq_enable_model``
+   * - ``PATTERNS`` read as ``SHIFT_LENGTH``
+     - registers
+     - ``a_read_data``
+   * - every ``CTRL`` write forwarded as a start
+     - abort_phases
+     - ``a_command_bits``
+
+Of the properties inside a generate loop, ``a_host_staging_model`` and
+``a_host_shadow_model`` fired for host 1 only in these runs.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~
 
-``dv/tests/cases/ssn_mutants.tsv`` holds the block's 30 rows, drawn by
-``scripts/draw_mutants.py --block ssn`` with the seed in the table's header
-and run by ``scripts/run_mutants.py`` with the block's table and unit folder,
-half in control logic, across the register file, the controller, the node, the
-scan unit and the repeater stages. Each row is applied to its own copy of
-``rtl/`` under ``build/ssn_mutants/`` and never to the design. Node rows run
-against the node testbench, the repeater row against a testbench of the
-repeater stages (``dv/ssn/unit/tb_ssn_hop.sv``), and the others against
-top-level tests of the small build. s18 changes a reset literal that packs to
-the same value, and ``dv/mutants/s18.eqy`` proves the node unchanged.
-The first run left s10 and s29 alive, because no test had an unload host
-overlapping a lower-numbered host, and none combined mismatches with masks.
-overlap_order and masked_mismatch were written for them and kill both, so
-29 rows are killed and one is proved equivalent.
+``dv/tests/cases/ssn_mutants.tsv`` holds the block's rows, drawn by
+``scripts/draw_mutants.py --block ssn`` with the seeds in the table's header
+and run by ``scripts/run_mutants.py`` with the block's table and unit folder.
+The draw of seed ``rlb-ssn-mutants-1`` took 30 rows, half in control logic,
+across the register file, the controller, the node, the scan unit and the
+repeater stages, and the draw of seed ``rlb-ssn-mutants-2`` added s31 in place
+of s04. Each row is applied to its own copy of ``rtl/`` under
+``build/ssn_mutants/`` and never to the design. Node rows run against the node
+testbench, the repeater row against the repeater testbench
+(``dv/ssn/unit/tb_ssn_hop.sv``), and the others against top-level tests of the
+small build. ``make ssn-mutants`` gives these results:
 
-Not run
-~~~~~~~
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-Line and branch coverage and cover points of ``rtl/ssn``, proofs beyond the
-count, and gate-level simulation have not been run for this block (known
-issues).
+   * - Result
+     - Rows
+   * - killed by the test of its row
+     - s01 to s03, s05 to s17 and s19 to s31 (29 rows)
+   * - proved equivalent
+     - s18, which changes a reset literal that packs to the same value.
+       ``dv/mutants/s18.eqy`` proves the node unchanged
+   * - removed
+     - s04, whose line is gone, because the register file now merges the
+       written bytes of every staged field through one function
+
+s10 and s29 survived the earlier tests, because none had an unload host
+overlapping a lower-numbered host and none combined mismatches with masks.
+overlap_order and masked_mismatch were written for them and kill both. s31
+makes every per-host result register read as ``HOST_STATUS``. It survives the
+registers test, which runs no session and so reads every result register as
+zero, and is killed by unload_basic, which reads the registers back after its
+sessions.
+
+Gate level
+~~~~~~~~~~
+
+The synthesis document (Gate-level checks) describes the gate-level checks of
+this block and gives their results. The two builds are laid out outside CI
+with ``make pnr-ssn_small`` and ``make pnr-ssn_soc``.
