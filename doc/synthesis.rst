@@ -598,14 +598,14 @@ insertion and the position wrap are not the limit. Per unit, the SoC
 build's flops are 876, 812, 692 and 630 in the four nodes, 316, 316, 255 and
 208 in the scan units, 446 in the register file, 308 in the controller and 34
 in the input stage and in each repeater stage. Synthesis took 340 s and timing
-38 s for the SoC build, and 178 s and 31 s for the small build. The block has
-not been laid out.
+38 s for the SoC build, and 178 s and 31 s for the small build. Both builds
+are laid out whole (Layout).
 
 Layout
 ~~~~~~
 
-``make pnr`` takes three builds through the stock flow to a routed and
-extracted layout, from the same ``syn/config.mk``, with the block's own
+``make pnr`` takes six builds through the stock flow to a routed and
+extracted layout, from the same ``syn/config.mk``, with each block's own
 constraints:
 
 .. list-table::
@@ -623,9 +623,12 @@ constraints:
      - keeps the 16 channels, the 64-stage ring and PRPG, the 64-bit MISR,
        the 32 groups, the history and one ``fakeram7_64x256`` mask-table
        macro, at about 48,000 cells instead of 66,479
-   * - ``make pnr-mbist_small``
-     - the small SRAM BIST build
-     - the block's one build small enough to lay out beside the others
+   * - ``make pnr-mbist_soc``, ``make pnr-mbist_small``
+     - both SRAM BIST builds, whole
+     - the shipped builds of the SRAM BIST engine
+   * - ``make pnr-ssn_soc``, ``make pnr-ssn_small``
+     - both streaming-scan builds, whole
+     - the shipped builds of the streaming-scan network
 
 The core is placed at 50% utilization (40% for the large build at 256 chains)
 with a placement density of 0.60, and the flow repairs hold with a 30 ps
@@ -633,77 +636,107 @@ margin after the clock tree and again after global route. The target stops the
 flow after six hours (``PNR_TIMEOUT``). ``syn/pnr_report.tcl`` then loads the
 final layout with its extracted parasitics and the propagated clock. It counts
 the signal nets without a route, takes the router's violation count from the
-detailed-route metrics, and times setup and hold at both corners. It fails on
-a missing report or metric, an unrouted net, a router violation or a negative
-slack, and writes ``6_rlb_layout.rpt`` beside the flow's reports in
-``build/pnr/``.
+detailed-route metrics, times setup and hold at both corners, and measures the
+clock tree's skew at both corners with ``report_clock_skew``. It fails on a
+missing report or metric, an unrouted net, a router violation, a negative
+slack, or a skew above the ``tree_skew`` allowance of the build's constraint
+file, which every port delay assumes. It writes ``6_rlb_layout.rpt`` beside
+the flow's reports in ``build/pnr/``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 31 23 23 23
+   :widths: 16 9 10 15 12 12 13 13
 
-   * - Figure
-     - Small build
-     - Large build at 256 chains
-     - Small SRAM BIST build
-   * - Standard cells, without fill and tap cells
+   * - Build
+     - Cells
+     - Die (um\ :sup:`2`)
+     - Hold buffers (clock tree + global route)
+     - Setup slack WC / BC (ps)
+     - Hold slack WC / BC (ps)
+     - Clock skew WC / BC (ps)
+     - Make target
+   * - small
      - 42,237
+     - 13,426.1
+     - 1,326 + 0
+     - +92.4 / +253.8
+     - +84.2 / +24.2
+     - not measured
+     - ``make pnr-small``
+   * - large at 256 chains
      - 45,971
+     - 20,147.5
+     - 3,261 + 212
+     - +107.2 / +259.6
+     - +82.8 / +19.6
+     - 52.2 / 34.6
+     - ``make pnr-large_256``
+   * - SRAM BIST SoC
+     - 33,054
+     - 8,859.9
+     - 2,651 + 28
+     - +95.2 / +522.8
+     - +60.5 / +21.8
+     - 31.4 / 23.6
+     - ``make pnr-mbist_soc``
+   * - SRAM BIST small
      - 13,413
-   * - Cell area
-     - 6,695.7 um\ :sup:`2`
-     - 8,223.8 um\ :sup:`2`
-     - 1,891.7 um\ :sup:`2`
-   * - Die area
-     - 13,426.1 um\ :sup:`2`
-     - 20,147.5 um\ :sup:`2`
-     - 3,817.8 um\ :sup:`2`
-   * - Unrouted nets
-     - 0
-     - 0
-     - 0
-   * - Router DRC violations
-     - 0
-     - 0
-     - 0
-   * - Hold buffers added by the repair
-     - 1,326 after the clock tree, none after global route
-     - 3,261 after the clock tree, 212 after global route
-     - 830 after the clock tree, none after global route
-   * - Worst setup slack, slow corner (``WC``)
-     - +92.4 ps
-     - +107.2 ps
-     - +256.1 ps
-   * - Worst setup slack, fast corner (``BC``)
-     - +253.8 ps
-     - +259.6 ps
-     - +546.0 ps
-   * - Worst hold slack, slow corner (``WC``)
-     - +84.2 ps
-     - +82.8 ps
-     - +63.1 ps
-   * - Worst hold slack, fast corner (``BC``)
-     - +24.2 ps
-     - +19.6 ps
-     - +26.6 ps
+     - 3,817.8
+     - 830 + 0
+     - +256.1 / +546.0
+     - +63.1 / +26.6
+     - 21.3 / 15.1
+     - ``make pnr-mbist_small``
+   * - streaming-scan small
+     - 12,617
+     - 3,773.3
+     - 711 + 3
+     - +275.9 / +555.7
+     - +65.7 / +25.6
+     - 24.2 / 14.6
+     - ``make pnr-ssn_small``
+   * - streaming-scan SoC
+     - 32,308
+     - 9,317.5
+     - 1,378 + 15
+     - +258.2 / +543.8
+     - +62.7 / +24.7
+     - 24.4 / 18.7
+     - ``make pnr-ssn_soc``
+
+Cells are standard cells without fill and tap cells. Every layout has no
+unrouted net and no router DRC violation.
 
 Every build was laid out with the constraints of this tree, and every figure
 is met with no timing exception.
 The small build's worst setup path is ``cut_clk_en`` into the CUT's clock
 gates, whose setup takes the tree's insertion delay, and its worst hold path at
-``BC`` is a ``chain_si`` output. The SRAM BIST build's worst setup path runs
-from ``repair_rst_n`` through the APB refusal into the fail log's head, and its
-worst hold path is a ``prdata`` output. Its own clock tree arrives after 151.2
-ps to 172.5 ps at ``WC`` and 84.7 ps to 99.7 ps at ``BC`` (skew 21.3 ps and 15.1
-ps), well inside the 60 ps allowance. The SRAM BIST figures come from ``make
-pnr-mbist_small`` on two cores (5,060 s). The small build's come from the flow
-calls of ``make pnr-small`` and ``syn/pnr_report.tcl``, run by stage so that
-its detailed route did not overlap another build's, on eight cores of a machine
-that also ran the CI checks. The flow took 8,514 s, of which the detailed
-router took 84 minutes for four iterations (10,763 violations after the first)
-with a peak of 15.5 GB.
+``BC`` is a ``chain_si`` output. Both SRAM BIST builds' worst setup paths run
+from ``repair_rst_n`` through the APB refusal into the fail log's head (design
+review, PT7), and their worst hold paths are outputs (``prdata`` in the small
+build, ``mem_wdata`` and ``mem_addr`` in the SoC build). The SoC SRAM BIST
+build's own clock tree has a skew of 31.4 ps at ``WC`` and 23.6 ps at ``BC``,
+and the small build's 21.3 ps and 15.1 ps, well inside the 60 ps allowance,
+which therefore stays. The SoC SRAM BIST figures come from ``make
+pnr-mbist_soc`` on eight cores of a machine that also ran other builds and
+tests (7,919 s, of which the detailed route took 6,409 s for four iterations,
+9,621 violations after the first, with a peak of 11.4 GB), and the small
+build's from ``make pnr-mbist_small`` on two cores (5,060 s). The
+streaming-scan SoC build's worst setup path runs from the controller's busy
+flag into a node's preset position register, as after synthesis, and both
+streaming-scan builds' worst hold paths are ``shift_en`` outputs. Their own
+clock trees have a skew of at most 24.4 ps, so their 60 ps allowance stays as
+well. ``make pnr-ssn_soc`` ran on six cores (5,085 s, of which the detailed
+route took 2,414 s with a peak of 10.7 GB) and ``make pnr-ssn_small`` on three
+(4,751 s), beside each other, the SoC SRAM BIST layout and the CI checks. The small LBIST
+build's come from the flow calls of ``make pnr-small`` and
+``syn/pnr_report.tcl``, run by stage so that its detailed route did not
+overlap another build's, on eight cores of a machine that also ran the CI
+checks. The flow took 8,514 s, of which the detailed router took 84 minutes
+for four iterations (10,763 violations after the first) with a peak of
+15.5 GB.
 
-The large build's column is the run of ``make pnr-large_256`` with the
+The large build's row is the run of ``make pnr-large_256`` with the
 constraints of this tree, on five cores of a machine that also ran the CI
 checks and other builds. The flow took 11,183 s, of which the detailed route
 stage took 6,819 s (14,406 violations after the first iteration) with a peak
@@ -779,6 +812,11 @@ read of the first host register beyond the build to be refused, writes
 ``IRQ_ENABLE``, and sends 4 · ``NETWORK_LATENCY`` cycles of random words with
 gaps, each of which must leave ``ssn_out`` unchanged ``NETWORK_LATENCY``
 cycles later.
+
+The reset testbenches of the three blocks and ``tb_mbist_gate_trace.sv`` take
+their APB setup, idle and cycle tasks from ``dv/gate/rlb_gate_apb_tasks.svh``.
+The SRAM BIST and streaming-scan reset testbenches also take their output
+checks from ``dv/gate/rlb_gate_check_tasks.svh``.
 
 The table gives the last run of each target on the netlists whose synthesis
 figures are given above. The times are wall-clock times on a machine shared

@@ -94,20 +94,23 @@ the pattern generator and the capture sequencer, top-level tests, galois checks,
 the four-state masking check in Icarus Verilog, the encoding rate), Yosys
 elaboration of every build, line, branch and cover-point coverage of the test
 runs, the SymbiYosys proofs and the mutants, and ends with a line
-`N passed, N failed`. The same groups run the SRAM BIST block's lint,
-elaboration, tests, coverage, proofs and mutants, which `make mbist-lint`,
-`make mbist-elab`, `make mbist-test`, `make mbist-coverage`, `make formal-mbist_*`
-and `make mbist-mutants` run alone, and the streaming-scan network's lint,
-elaboration, tests, proof and mutants, which `make ssn-lint`, `make ssn-elab`,
-`make ssn-test`, `make formal-ssn_count` and `make ssn-mutants` run alone. `make lint`, `make test`, `make elab`,
-`make coverage`, `make formal` and `make mutants` run one group. `make coverage`
-runs no test. It reads the coverage data that the test runs of the last
-`make test` left for both blocks. `.ci/run`
-installs the Python packages into a virtual environment under `build/` and
-calls `make ci`. `make synth` and `make pnr` (outside CI) need the OpenROAD flow
-scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs Icarus Verilog
-and the netlists of `make synth-small`, `make synth-large_256`,
-`make synth-mbist_small` and `make synth-mbist_soc`.
+`N passed, N failed`. The same groups run the SRAM BIST block's and the
+streaming-scan network's checks, which `make mbist-lint`, `make mbist-elab`,
+`make mbist-test`, `make mbist-coverage`, `make mbist-mutants` and the
+`ssn-` targets of the same names run alone, with the proofs `make
+formal-mbist_*` and `make formal-ssn_*`. `make lint`, `make test`, `make elab`,
+`make coverage`, `make formal` and `make mutants` run one group, side by side on
+every core unless you give `-j`. `make coverage` runs no test. It reads the
+coverage data that the test runs of the last `make test` left for each block.
+
+In `make ci` every check is a make job of its own, and the jobs run side by
+side on every core (`nproc`, or `CI_JOBS=N`). The longest builds start first,
+each test starts as soon as its build is done, and `make coverage` follows the
+tests. `.ci/run` installs the Python packages into a virtual environment under
+`build/` and calls `make ci`. `make synth` and `make pnr` (outside CI) need the
+OpenROAD flow scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs
+Icarus Verilog and the netlists of the `make synth-<build>` target of each
+build it checks.
 
 ## Measured results
 
@@ -215,7 +218,7 @@ block, and it uses none of the LBIST block's units.
 | Result | Figure | Make target |
 | --- | --- | --- |
 | Reference-model self-test (hand-worked cycle numbers, address orders, backgrounds, MB2 and MB4 cases, 4,500 random fail maps against the search) | 539 of 539 checks pass | `make mbist-model-test` |
-| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 119 of 119 pass | `make mbist-top-test` |
+| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 123 of 123 pass | `make mbist-top-test` |
 | Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 823 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
 | Repair analysis, 10,000 random maps per spare configuration (0 to 2 rows by 0 to 2 IOs, 64-bit and 39-bit words), with all spares good and with faulty spares | 360,000 maps, 80,559 repairable: 0 misses, 0 false claims, 0 solutions above the minimum | `make mbist-unit-test` |
 | Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
@@ -229,10 +232,10 @@ block, and it uses none of the LBIST block's units.
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons; one more row left the table because its mutant does not build | `make mbist-mutants` |
 | Small and SoC builds' netlists: `repair_parallel`, `gonogo_faults` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control and repair output known after reset from X | `make gate-test-mbist_small`, `make gate-test-mbist_soc` (outside CI) |
 | Small build's netlist in Icarus under the platform's flop model and the plain model of the Verilator runs | every output equal in all 11,304 cycles | `make gate-flop-compare` (outside CI) |
+| SoC build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 33,054 cells, 8,859.9 um² die, 0 unrouted nets, 0 router DRC violations, 2,679 hold buffers; setup slack +95.2 ps (slow corner) and +522.8 ps (fast), hold slack +60.5 ps (slow) and +21.8 ps (fast); routed clock skew 31.4 ps (slow) and 23.6 ps (fast) | `make pnr-mbist_soc` (outside CI) |
 | Small build laid out at 533 MHz in ASAP7 | 13,413 cells, 3,817.8 um² die, 0 unrouted nets, 0 router DRC violations, 830 hold buffers; setup slack +256.1 ps (slow corner) and +546.0 ps (fast), hold slack +63.1 ps (slow) and +26.6 ps (fast) | `make pnr-mbist_small` (outside CI) |
 
-The SoC build has not been laid out, as
-`doc/known_issues.rst` lists.
+Both builds are laid out whole.
 
 ## Streaming-scan network
 
@@ -294,8 +297,8 @@ blocks.
 | `doc/ssn_interface.rst` | ports, registers, packet format, host timeline, session, abort and reset |
 | `doc/ssn_design.rst` | units and their interface contracts |
 | `doc/design_review.rst` | review findings of the plan and the specification (section Streaming-scan network) |
-| `doc/verification.rst` | tests, the reference model and the proof (section Streaming-scan network) |
-| `doc/synthesis.rst` | synthesis figures (section Streaming-scan network) |
+| `doc/verification.rst` | tests, the reference model, coverage and the proofs (section Streaming-scan network) |
+| `doc/synthesis.rst` | synthesis, layout and gate-level figures (section Streaming-scan network) |
 | `doc/known_issues.rst` | open targets and weaknesses (section Streaming-scan network) |
 
 ### Measured results
@@ -304,17 +307,23 @@ blocks.
 | --- | --- | --- |
 | Reference-model self-test (hand-worked sessions at bus width 8 with packets of 10, 9 and 8 bits, every start-check cause, SN1 to SN5 cases, abort, reset, 60 random sessions against a second derivation) | 21 of 21 pass | `make ssn-model-test` |
 | Node against a bit-serial implementation of the stream (bus widths 8, 13, 32 and 64, random packets, slices, gaps, aborts and resets) | 24 of 24 runs pass, over 120,000 packets per bus width; the repeater stages alone at 0, 1 and 2 stages, 9 of 9 runs | `make ssn-unit-test` |
-| Top-level tests against the model, every core-side pin and every out word compared in every cycle (small, SoC, a 13-bit bus with two repeater stages on every hop, a 64-bit bus; random flop values at start, checkers bound) | 112 of 112 pass | `make ssn-top-test` |
-| Bus rate | one word per cycle with no stall; a session of *T* packets takes exactly ceil(*T* · `PACKET_BITS` / bus width) valid words on all four builds | `make ssn-top-test` (`targets`) |
+| Top-level tests against the model, every core-side pin and every out word compared in every cycle (small, SoC, a 13-bit bus with two repeater stages on every hop, a 64-bit bus, 16 hosts on a 64-bit bus; random flop values at start, checkers bound) | 172 of 172 pass | `make ssn-top-test` |
+| Bus rate | one word per cycle with no stall; a session of *T* packets takes exactly ceil(*T* · `PACKET_BITS` / bus width) valid words on the small, SoC, 13-bit and 64-bit builds | `make ssn-top-test` (`targets`) |
 | Latency | 9 cycles (small), 19 (SoC), 19 (13-bit bus), 6 (64-bit bus), each equal to `NETWORK_LATENCY`; each host 4 cycles and each repeater stage 1 | `make ssn-top-test` (`targets`) |
 | Shift and capture | exactly (`PATTERNS` + 1) · `SHIFT_LENGTH` shifts per active host; `scan_en` low exactly `SETTLE` cycles before every first capture pulse; at the start check's equality every capture window is exactly `WINDOW` cycles over 40 patterns | `make ssn-top-test` (`targets`, `window_boundary`) |
-| Failing-compare count (never decreases, steps by one, holds at its maximum) | proved unbounded by k-induction | `make formal-ssn_count` |
-| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +546.8 ps (slow corner), +736.6 ps between flops; hold between flops +36.7 ps (fast corner); 32,632 cells, 4,961 flops | `make synth-ssn_soc` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +546.8 ps (slow corner), +704.2 ps between flops; hold between flops +36.7 ps; 12,304 cells, 2,023 flops | `make synth-ssn_small` (outside CI) |
-| Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 29 killed, 1 proved equivalent by eqy | `make ssn-mutants` |
+| Line and branch coverage of `rtl/ssn` from the top-level tests of all five builds, with the listed exclusions | 653 of 653 lines, 754 of 755 branch arms (target 90% each) | `make test`, then `make coverage` (`ssn-coverage`) |
+| Test-plan cover points | 85 of 85 hit | `make test`, then `make coverage` (`ssn-coverage`) |
+| Formal proofs at small sizes (failing-compare count, repeater and node latency, slice hand-over and untouched bits, shift and capture timeline, start check and abort drain, session end, register file) | 7 of 7 proved unbounded | `make formal` (`ssn_*`) |
+| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +546.8 ps (slow corner), +723.8 ps between flops; hold between flops +36.7 ps (fast corner); 32,559 cells, 4,961 flops | `make synth-ssn_soc` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +559.1 ps (slow corner), +810.6 ps between flops; hold between flops +36.7 ps; 12,389 cells, 2,023 flops | `make synth-ssn_small` (outside CI) |
+| Small and SoC builds' netlists: `compare_basic`, `mixed_modes`, `abort_phases` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control output known after reset from X, and words pass unchanged at idle | `make gate-test-ssn_small`, `make gate-test-ssn_soc` (outside CI) |
+| Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 12,617 cells, 3,773.3 um² die, 0 unrouted nets, 0 router DRC violations, 714 hold buffers; setup slack +275.9 ps (slow corner) and +555.7 ps (fast), hold slack +65.7 ps (slow) and +25.6 ps (fast); routed clock skew 24.2 ps (slow) and 14.6 ps (fast) | `make pnr-ssn_small` (outside CI) |
+| SoC build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 32,308 cells, 9,317.5 um² die, 0 unrouted nets, 0 router DRC violations, 1,393 hold buffers; setup slack +258.2 ps (slow corner) and +543.8 ps (fast), hold slack +62.7 ps (slow) and +24.7 ps (fast); routed clock skew 24.4 ps (slow) and 18.7 ps (fast) | `make pnr-ssn_soc` (outside CI) |
+| Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 29 killed, 1 proved equivalent by eqy; one more row left the table because its line is gone | `make ssn-mutants` |
 
-Line and branch coverage, proofs beyond the count, layout and gate-level
-simulation of this block have not been run, as `doc/known_issues.rst` lists.
+Both builds are laid out whole. `doc/verification.rst` and `doc/synthesis.rst`
+(sections Streaming-scan network) describe the checks, and `doc/known_issues.rst`
+what they leave out.
 
 ## Release 1.1
 
@@ -325,23 +334,24 @@ built, and each weakness in `doc/known_issues.rst` says why it is neither data
 corruption nor a hang. For this release these were run and pass:
 
 - `.ci/run` on a fresh clone with an empty `HOME` (lint, tests, elaboration,
-  coverage, formal proofs and mutants of all three blocks): 751 passed, 0
-  failed, in 48.6 minutes beside a layout run on the same machine;
+  coverage, formal proofs and mutants of all three blocks): 823 passed, 0
+  failed, in 40.6 minutes beside two layout runs on the same machine;
 - `make synth-mbist_soc` and `make synth-mbist_small`;
 - `make gate-test-mbist_soc`, `make gate-test-mbist_small`, `make
   gate-test-small`, `make gate-test-large_256` and `make gate-flop-compare`;
-- `make pnr-mbist_small` and `make pnr-large_256`, the large LBIST build at
-  256 chains, which now meets setup and hold at both corners with the current
-  port constraints.
+- `make pnr-mbist_soc` and `make pnr-mbist_small`, both SRAM BIST builds laid
+  out whole, each with its own clock tree inside the 60 ps skew allowance of
+  its port constraints, and `make pnr-large_256`, the large LBIST build at
+  256 chains.
 
-These were not met or not run:
-
-- the layout of the SRAM BIST SoC build (`make pnr-mbist_soc`), which was not
-  run, because the large LBIST layout needs the machine alone and ran first;
-- the streaming-scan network's coverage, layout and gate-level checks.
+The gate-level testbenches were reworked after those runs to share their APB
+and check tasks. On fresh netlists, `make gate-test-mbist_soc`, `make
+gate-test-mbist_small`, `make gate-test-large_256`, `make gate-flop-compare`
+and `make gate-reset-x-small` were run again and pass.
 
 The streaming-scan network (`rlb_ssn_top`) is in the repository with every
-unit built and tested at the top level, but it is not part of release 1.1.
+unit built and every check of a block run, coverage, proofs, gate level and
+the layout of both builds included, but it is not part of release 1.1.
 
 ## Release 1.0
 
