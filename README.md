@@ -346,8 +346,8 @@ corruption nor a hang. For this release these were run and pass:
 
 The gate-level testbenches were reworked after those runs to share their APB
 and check tasks. On fresh netlists, `make gate-test-mbist_soc`, `make
-gate-test-mbist_small`, `make gate-test-large_256`, `make gate-flop-compare`
-and `make gate-reset-x-small` were run again and pass.
+gate-test-mbist_small`, `make gate-test-small`, `make gate-test-large_256` and
+`make gate-flop-compare` were run again and pass.
 
 The streaming-scan network (`rlb_ssn_top`) is in the repository with every
 unit built and every check of a block run, coverage, proofs, gate level and
