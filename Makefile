@@ -7,9 +7,19 @@ YOSYS ?= yosys
 SLANG ?= slang
 CHECK := scripts/check.sh
 
-# Field of a test-list run named <build>/<test>/<seed>, and the name of its check
+# Runs of a test list, each named <build>/<test>/<seed>: every line, and the lines
+# marked known
+list_runs = $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "/" $$2 "/" $$3}' $(1))
+list_known_runs = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 == "known" \
+  {print $$1 "/" $$2 "/" $$3}' $(1))
+
+# Field of a run, the name of its check, and the checks of the runs not marked known
 run_field = $(word $(2),$(subst /, ,$(1)))
 run_check = $(1)-$(subst /,-,$(2))
+list_checks = $(foreach run,$(filter-out $(3),$(2)),$(call run_check,$(1),$(run)))
+
+# Start every flop of a testbench from a random value drawn from the run's seed
+random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Parameter sets: the shipped builds and the corners of every range. Lint and
 # elaboration read the behavioural RAM macro models, synthesis the platform macros.

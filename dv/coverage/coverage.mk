@@ -33,7 +33,7 @@ COVERAGE_UNIT_RUNS := \
   $(foreach b,$(PATTERN_BUILDS),$(foreach t,$(PATTERN_TESTS),$(b)/$(t))) \
   $(foreach b,$(CAPTURE_BUILDS),$(foreach t,$(CAPTURE_TESTS),$(b)/$(t)))
 COVERAGE_EXPECTED = $(addprefix unit-,$(subst /,-,$(filter-out $(UNIT_KNOWN),$(COVERAGE_UNIT_RUNS)))) \
-  $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 != "known" {print "top-" $$1 "-" $$2 "-" $$3}' $(TB_LIST))
+  $(call list_checks,top,$(TB_RUNS),$(TB_KNOWN_RUNS))
 
 # Blocks measured apart from the LBIST units, each by its own <block>-coverage target. A
 # block's make file can add its name before or after this file is read.
@@ -58,8 +58,7 @@ MBIST_COVERAGE_BUILD := $(COVERAGE_BUILD)/mbist
 MBIST_COVERAGE_DATA := $(MBIST_COVERAGE_BUILD)/data
 MBIST_COVERAGE_EXCLUSIONS := $(COVERAGE_DIR)/mbist_exclusions.tsv
 MBIST_COVERAGE_UNITS := regfile ctrl seq port bira fail_log
-MBIST_COVERAGE_EXPECTED = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 != "known" \
-  {print "mbist-" $$1 "-" $$2 "-" $$3}' $(MBIST_TB_LIST))
+MBIST_COVERAGE_EXPECTED = $(call list_checks,mbist,$(MBIST_TB_RUNS),$(MBIST_TB_KNOWN_RUNS))
 
 mbist-coverage:
 	@mkdir -p $(MBIST_COVERAGE_BUILD) && rm -f $(MBIST_COVERAGE_BUILD)/report.txt \
@@ -77,8 +76,7 @@ SSN_COVERAGE_BUILD ?= $(COVERAGE_BUILD)/ssn
 SSN_COVERAGE_DATA := $(SSN_COVERAGE_BUILD)/data
 SSN_COVERAGE_EXCLUSIONS := $(COVERAGE_DIR)/ssn_exclusions.tsv
 SSN_COVERAGE_UNITS := regfile ctrl node scan hop
-SSN_COVERAGE_EXPECTED = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 != "known" \
-  {print "ssn-" $$1 "-" $$2 "-" $$3}' $(SSN_TB_LIST))
+SSN_COVERAGE_EXPECTED = $(call list_checks,ssn,$(SSN_TB_RUNS),$(SSN_TB_KNOWN_RUNS))
 
 ssn-coverage:
 	@mkdir -p $(SSN_COVERAGE_BUILD) && rm -f $(SSN_COVERAGE_BUILD)/report.txt \

@@ -5,9 +5,6 @@ TB_LIST := dv/tests/cases/top_tests.list
 TB_BUILDS := large large8 c2048x1 c2048 small small300 small1 c16 fold4096
 TB_TIMEOUT ?= 600
 
-# Start every flop of the design from a random value drawn from the test's seed
-tb_random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
-
 # Register header layer: compiled against the shipped header, read by the header test
 HEADER_DIR := dv/header
 HEADER_INCLUDE ?= sw
@@ -97,9 +94,8 @@ top-coverage-clean:
 
 # One check per line of the list (build, test, seed and an optional "known" marker),
 # named top-run/<build>/<test>/<seed> and started as soon as its build is done
-TB_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "/" $$2 "/" $$3}' $(TB_LIST))
-TB_KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 == "known" \
-  {print $$1 "/" $$2 "/" $$3}' $(TB_LIST))
+TB_RUNS := $(call list_runs,$(TB_LIST))
+TB_KNOWN_RUNS := $(call list_known_runs,$(TB_LIST))
 
 $(foreach run,$(TB_RUNS),$(eval top-run/$(run): top-build-$(call run_field,$(run),1)))
 
@@ -108,7 +104,7 @@ $(foreach run,$(TB_RUNS),$(eval top-run/$(run): top-build-$(call run_field,$(run
 $(addprefix top-run/,$(TB_RUNS)): top-run/%: top-coverage-clean
 	@$(CHECK) $(if $(filter $*,$(TB_KNOWN_RUNS)),--known) $(call run_check,top,$*) \
 	  timeout $(TB_TIMEOUT) build/tb_$(call run_field,$*,1)/Vtb_top +test=$(call run_field,$*,2) \
-	  +seed=$(call run_field,$*,3) $(call tb_random_init,$(call run_field,$*,3)) \
+	  +seed=$(call run_field,$*,3) $(call random_init,$(call run_field,$*,3)) \
 	  $(call coverage_file,$(call run_check,top,$*))
 	@grep -h "^PERIOD" build/logs/$(call run_check,top,$*).log || true
 

@@ -6,9 +6,6 @@ MBIST_TB_BUILD ?= build/mbist_tb
 MBIST_TB_BUILDS := soc multi3 small multi2
 MBIST_TB_TIMEOUT ?= 600
 
-# Start every flop of the design from a random value drawn from the test's seed
-mbist_tb_random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
-
 # Reference model package and library, as the model's make fragment names them
 MBIST_MODEL_PKG ?= dv/mbist/model/rlb_mbist_model_pkg.sv
 MBIST_MODEL_LIB ?= $(abspath build/mbist_model/librlb_mbist_model.a)
@@ -74,9 +71,8 @@ mbist-coverage-clean:
 # One check per line of the list (build, test, seed and an optional "known" marker),
 # named mbist-run/<build>/<test>/<seed> and started as soon as its build is done. Each
 # run leaves its coverage data under the name of its check and shows its pass lengths.
-MBIST_TB_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "/" $$2 "/" $$3}' $(MBIST_TB_LIST))
-MBIST_TB_KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 == "known" \
-  {print $$1 "/" $$2 "/" $$3}' $(MBIST_TB_LIST))
+MBIST_TB_RUNS := $(call list_runs,$(MBIST_TB_LIST))
+MBIST_TB_KNOWN_RUNS := $(call list_known_runs,$(MBIST_TB_LIST))
 
 $(foreach run,$(MBIST_TB_RUNS),$(eval mbist-run/$(run): mbist-build-$(call run_field,$(run),1)))
 
@@ -86,7 +82,7 @@ $(addprefix mbist-run/,$(MBIST_TB_RUNS)): mbist-run/%: mbist-coverage-clean
 	@$(CHECK) $(if $(filter $*,$(MBIST_TB_KNOWN_RUNS)),--known) $(call run_check,mbist,$*) \
 	  timeout $(MBIST_TB_TIMEOUT) $(MBIST_TB_BUILD)/$(call run_field,$*,1)/Vtb_mbist_top \
 	  +test=$(call run_field,$*,2) +seed=$(call run_field,$*,3) +build=$(call run_field,$*,1) \
-	  $(call mbist_tb_random_init,$(call run_field,$*,3)) \
+	  $(call random_init,$(call run_field,$*,3)) \
 	  $(call coverage_file,$(call run_check,mbist,$*),$(MBIST_COVERAGE_DATA))
 	@grep -h "^PASS_CYCLES" build/logs/$(call run_check,mbist,$*).log || true
 

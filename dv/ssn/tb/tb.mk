@@ -9,9 +9,6 @@ CHECK ?= scripts/check.sh
 CHECK_LOGS ?= build/logs
 VERILATOR ?= verilator
 
-# Start every flop of the design from a random value drawn from the test's seed
-ssn_tb_random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
-
 # Reference model package and library, as the model's make fragment names them
 SSN_MODEL_PKG ?= dv/ssn/model/rlb_ssn_model_pkg.sv
 SSN_MODEL_LIB ?= $(abspath build/ssn_model/librlb_ssn_model.a)
@@ -92,9 +89,8 @@ ssn-coverage-clean:
 # named ssn-run/<build>/<test>/<seed> and started as soon as its build is done. Each
 # run writes its coverage data under the name of its check, because a run without a
 # file name writes coverage.dat into the work tree, and shows its measured lines.
-SSN_TB_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "/" $$2 "/" $$3}' $(SSN_TB_LIST))
-SSN_TB_KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$4 == "known" \
-  {print $$1 "/" $$2 "/" $$3}' $(SSN_TB_LIST))
+SSN_TB_RUNS := $(call list_runs,$(SSN_TB_LIST))
+SSN_TB_KNOWN_RUNS := $(call list_known_runs,$(SSN_TB_LIST))
 
 $(foreach run,$(SSN_TB_RUNS),$(eval ssn-run/$(run): ssn-build-$(call run_field,$(run),1)))
 
@@ -104,7 +100,7 @@ $(addprefix ssn-run/,$(SSN_TB_RUNS)): ssn-run/%: ssn-coverage-clean
 	@$(CHECK) $(if $(filter $*,$(SSN_TB_KNOWN_RUNS)),--known) $(call run_check,ssn,$*) \
 	  timeout $(SSN_TB_TIMEOUT) $(SSN_TB_BUILD)/$(call run_field,$*,1)/Vtb_ssn_top \
 	  +test=$(call run_field,$*,2) +seed=$(call run_field,$*,3) +build=$(call run_field,$*,1) \
-	  $(call ssn_tb_random_init,$(call run_field,$*,3)) \
+	  $(call random_init,$(call run_field,$*,3)) \
 	  $(call coverage_file,$(call run_check,ssn,$*),$(SSN_COVERAGE_DATA))
 	@grep -h "^TARGET" $(CHECK_LOGS)/$(call run_check,ssn,$*).log || true
 
