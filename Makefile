@@ -6,6 +6,9 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 SLANG ?= slang
 CHECK := scripts/check.sh
+# Folder of the check logs, which scripts/check.sh reads from the environment
+CHECK_LOGS ?= build/logs
+export CHECK_LOGS
 
 # Runs of a test list, each named <build>/<test>/<seed>: every line, and the lines
 # marked known

@@ -41,7 +41,7 @@ mutant-bench-%:
 
 $(addprefix mutant-row-,$(MUTANT_ROWS)): mutant-row-%: $(addprefix mutant-bench-,$(MUTANT_BENCHES))
 	@$(CHECK) $(MUTANT_PREFIX)-$* $(MUTANT_RUN) run $*
-	@tail -n 1 build/logs/$(MUTANT_PREFIX)-$*.log
+	@tail -n 1 $(CHECK_LOGS)/$(MUTANT_PREFIX)-$*.log
 
 # Run a block's rows in a make of their own, which reads the table only when the rows run.
 # Arguments: check prefix and the environment that names the table and the folders.
@@ -53,7 +53,7 @@ lbist-mutants: shared-libraries
 	@mkdir -p $(MUTANT_DIR) && rm -f $(MUTANT_DIR)/*.result && date +%s > $(MUTANT_DIR)/start
 	@$(call mutant_block,mutant,MUTANT_DIR=$(MUTANT_DIR))
 	@$(CHECK) mutants-summary $(MUTANT_RUN) summary
-	@tail -n 1 build/logs/mutants-summary.log
+	@tail -n 1 $(CHECK_LOGS)/mutants-summary.log
 
 # SRAM BIST mutants: their own table, unit folder and work folder, run by the same script
 MBIST_MUTANT_DIR ?= build/mbist_mutants
@@ -74,7 +74,7 @@ mbist-mutants: shared-libraries
 	  date +%s > $(MBIST_MUTANT_DIR)/start
 	@$(call mutant_block,mbist-mutant,$(MBIST_MUTANT_ENV))
 	@env $(MBIST_MUTANT_ENV) $(CHECK) mbist-mutants-summary $(MUTANT_RUN) summary
-	@tail -n 1 build/logs/mbist-mutants-summary.log
+	@tail -n 1 $(CHECK_LOGS)/mbist-mutants-summary.log
 
 # Streaming-scan mutants: their own table, unit folder and work folder, run by the same script
 SSN_MUTANT_DIR ?= build/ssn_mutants
@@ -96,4 +96,4 @@ ssn-mutants: shared-libraries
 	  date +%s > $(SSN_MUTANT_DIR)/start
 	@$(call mutant_block,ssn-mutant,$(SSN_MUTANT_ENV))
 	@env $(SSN_MUTANT_ENV) $(CHECK) ssn-mutants-summary $(MUTANT_RUN) summary
-	@tail -n 1 build/logs/ssn-mutants-summary.log
+	@tail -n 1 $(CHECK_LOGS)/ssn-mutants-summary.log

@@ -47,7 +47,7 @@ coverage:
 	@mkdir -p $(COVERAGE_BUILD)
 	@echo $(COVERAGE_EXPECTED) | tr ' ' '\n' > $(COVERAGE_BUILD)/expected.txt
 	@$(call coverage_check,coverage,$(COVERAGE_DATA),$(COVERAGE_BUILD),$(COVERAGE_EXCLUSIONS))
-	@sed -n '/^unit /,/^excluded/p; /^cover points/p; /^unhit/p' build/logs/coverage.log | \
+	@sed -n '/^unit /,/^excluded/p; /^cover points/p; /^unhit/p' $(CHECK_LOGS)/coverage.log | \
 	  sed 's/^/  /'
 	@$(foreach block,$(COVERAGE_BLOCKS),$(MAKE) --no-print-directory $(block)-coverage;)
 
@@ -67,7 +67,7 @@ mbist-coverage:
 	@$(call coverage_check,mbist-coverage,$(MBIST_COVERAGE_DATA),$(MBIST_COVERAGE_BUILD),\
 	  $(MBIST_COVERAGE_EXCLUSIONS),--covers rtl/mbist/checkers --rtl rtl/mbist \
 	  --units "$(addprefix mbist_,$(MBIST_COVERAGE_UNITS))")
-	@sed -n '/^unit /,/^excluded/p; /^unhit/p' build/logs/mbist-coverage.log | sed 's/^/  /'
+	@sed -n '/^unit /,/^excluded/p; /^unhit/p' $(CHECK_LOGS)/mbist-coverage.log | sed 's/^/  /'
 	@sed 's/^/    /' $(MBIST_COVERAGE_BUILD)/unhit.txt 2>/dev/null || true
 
 # Streaming-scan network, from the runs of its top-level testbench in make test, every
@@ -86,5 +86,5 @@ ssn-coverage:
 	  $(SSN_COVERAGE_EXCLUSIONS),--covers rtl/ssn/checkers --rtl rtl/ssn \
 	  --units "$(addprefix ssn_,$(SSN_COVERAGE_UNITS))")
 	@sed -n '/^unit /,/^excluded/p; /^cover points/p; /^unhit/p' \
-	  $(or $(CHECK_LOGS),build/logs)/ssn-coverage.log | sed 's/^/  /'
+	  $(CHECK_LOGS)/ssn-coverage.log | sed 's/^/  /'
 	@sed 's/^/    /' $(SSN_COVERAGE_BUILD)/unhit.txt 2>/dev/null || true

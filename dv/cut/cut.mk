@@ -42,13 +42,13 @@ $(CUT_SESSION): $(CUT_NETLIST) $(CUT_CHAIN_MAP) $(MODEL_SO) scripts/faultsim.py
 coverage-lbist: $(CUT_NETLIST) $(CUT_CHAIN_MAP) shared-libraries
 	@$(CHECK) coverage-lbist timeout 1800 $(CUT_FAULTSIM) --report $(CUT_BUILD)/coverage_lbist.txt \
 	  --undetected $(CUT_BUILD)/undetected_lbist.txt
-	@grep -h "coverage\|faults:" build/logs/coverage-lbist.log || true
+	@grep -h "coverage\|faults:" $(CHECK_LOGS)/coverage-lbist.log || true
 
 coverage-lbist-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) shared-libraries
 	@$(CHECK) coverage-lbist-sample timeout 900 $(CUT_FAULTSIM) --sample $(CUT_SAMPLE) \
 	  --report $(CUT_BUILD)/coverage_lbist_sample.txt --session-out $(CUT_SESSION) \
 	  --undetected $(CUT_BUILD)/undetected_lbist_sample.txt
-	@grep -h "coverage\|faults:" build/logs/coverage-lbist-sample.log || true
+	@grep -h "coverage\|faults:" $(CHECK_LOGS)/coverage-lbist-sample.log || true
 
 # Testbench build with the demonstration CUT; its tests read the chain map and the session
 TB_BUILDS += smallcut

@@ -20,7 +20,7 @@ coverage-topup: coverage-lbist
 	@mkdir -p $(TOPUP_BUILD)
 	@$(CHECK) coverage-topup timeout 1800 $(TOPUP) --report $(TOPUP_BUILD)/coverage_topup.txt \
 	  --undetected $(CUT_BUILD)/undetected_lbist.txt --lbist-report $(CUT_BUILD)/coverage_lbist.txt
-	@grep -h "LBIST:\|top-up:\|coverage of" build/logs/coverage-topup.log || true
+	@grep -h "LBIST:\|top-up:\|coverage of" $(CHECK_LOGS)/coverage-topup.log || true
 
 # The same on the LBIST run's fixed fault sample, for CI
 # Reuse the sampled LBIST run of coverage-lbist-sample, which top-test runs first
@@ -32,7 +32,7 @@ coverage-topup-sample: $(CUT_NETLIST) $(CUT_CHAIN_MAP) shared-libraries
 	  --report $(TOPUP_BUILD)/coverage_topup_sample.txt \
 	  --undetected $(CUT_BUILD)/undetected_lbist_sample.txt \
 	  --lbist-report $(CUT_BUILD)/coverage_lbist_sample.txt
-	@grep -h "LBIST:\|top-up:\|coverage of" build/logs/coverage-topup-sample.log || true
+	@grep -h "LBIST:\|top-up:\|coverage of" $(CHECK_LOGS)/coverage-topup-sample.log || true
 
 # The cut_topup test reads the session of whichever top-up run came last. The sampled
 # top-up waits for the sampled LBIST run, which it reuses.

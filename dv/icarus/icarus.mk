@@ -32,4 +32,4 @@ $(addprefix icarus-test-,$(ICARUS_BUILDS)): icarus-test-%:
 	  -o $(ICARUS_BUILD)/tb_mask_x_$*.vvp $(ICARUS_DIR)/tb_mask_x.sv $(ICARUS_BUILD)/rlb_top_$*.v && \
 	  timeout 900 $(VVP) -n $(ICARUS_BUILD)/tb_mask_x_$*.vvp | tee $(ICARUS_BUILD)/tb_mask_x_$*.log && \
 	  grep -q "^TEST PASSED" $(ICARUS_BUILD)/tb_mask_x_$*.log'
-	@grep -h "^TEST" build/logs/icarus-mask-x-$*.log || true
+	@grep -h "^TEST" $(CHECK_LOGS)/icarus-mask-x-$*.log || true

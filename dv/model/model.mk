@@ -46,7 +46,7 @@ model-test:
 	  $(MODEL_OBJECTS) && $(MODEL_CC) -O2 -std=gnu11 -Wall -Wextra -Werror \
 	  -I$(MODEL_DIR) -o $(MODEL_BUILD)/test_model $(MODEL_DIR)/test_model.c \
 	  $(MODEL_OBJECTS) && $(MODEL_BUILD)/test_model'
-	@tail -n 1 build/logs/model-test.log
+	@tail -n 1 $(CHECK_LOGS)/model-test.log
 
 # Encoding rate of random cubes at 90% care bits, both builds, W from the rule
 encode-rate: $(MODEL_BUILD)/encode_rate

@@ -106,7 +106,7 @@ $(addprefix top-run/,$(TB_RUNS)): top-run/%: top-coverage-clean
 	  timeout $(TB_TIMEOUT) build/tb_$(call run_field,$*,1)/Vtb_top +test=$(call run_field,$*,2) \
 	  +seed=$(call run_field,$*,3) $(call random_init,$(call run_field,$*,3)) \
 	  $(call coverage_file,$(call run_check,top,$*))
-	@grep -h "^PERIOD" build/logs/$(call run_check,top,$*).log || true
+	@grep -h "^PERIOD" $(CHECK_LOGS)/$(call run_check,top,$*).log || true
 
 # Need the list, and start the builds first, longest first
 top-test: $(TB_LIST) $(addprefix top-build-,$(TB_BUILDS)) $(addprefix top-run/,$(TB_RUNS))

@@ -39,4 +39,4 @@ mbist-model-test:
 	  $(MBIST_MODEL_CC) -O2 -std=gnu11 -Wall -Wextra -Werror -I$(MBIST_MODEL_DIR) \
 	  -o $(MBIST_MODEL_BUILD)/test_mbist_model $(MBIST_MODEL_DIR)/test_mbist_model.c \
 	  $(MBIST_MODEL_LIB) && $(MBIST_MODEL_BUILD)/test_mbist_model'
-	@tail -n 1 build/logs/mbist-model-test.log
+	@tail -n 1 $(CHECK_LOGS)/mbist-model-test.log

@@ -84,7 +84,7 @@ $(addprefix mbist-run/,$(MBIST_TB_RUNS)): mbist-run/%: mbist-coverage-clean
 	  +test=$(call run_field,$*,2) +seed=$(call run_field,$*,3) +build=$(call run_field,$*,1) \
 	  $(call random_init,$(call run_field,$*,3)) \
 	  $(call coverage_file,$(call run_check,mbist,$*),$(MBIST_COVERAGE_DATA))
-	@grep -h "^PASS_CYCLES" build/logs/$(call run_check,mbist,$*).log || true
+	@grep -h "^PASS_CYCLES" $(CHECK_LOGS)/$(call run_check,mbist,$*).log || true
 
 # Need the list, and start the builds first, longest first
 mbist-top-test: $(MBIST_TB_LIST) $(addprefix mbist-build-,$(MBIST_TB_BUILDS)) \

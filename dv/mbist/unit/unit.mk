@@ -76,5 +76,5 @@ $(foreach b,$(MBIST_BIRA_BUILDS),$(eval $(call mbist_unit_run,$(b),$(MBIST_BIRA_
 # Show the map counts of every configuration
 mbist-unit-maps:
 	@echo "repair analysis maps per configuration"
-	@grep -h "^BIRA_MAPS" $(foreach b,$(MBIST_BIRA_BUILDS),build/logs/mbist-unit-$(b)-bira_random.log) \
+	@grep -h "^BIRA_MAPS" $(foreach b,$(MBIST_BIRA_BUILDS),$(CHECK_LOGS)/mbist-unit-$(b)-bira_random.log) \
 	  2>/dev/null || echo "no BIRA_MAPS lines found"

@@ -38,4 +38,4 @@ ssn-model-test:
 	  $(SSN_MODEL_CC) -O2 -std=gnu11 -Wall -Wextra -Werror -I$(SSN_MODEL_DIR) \
 	  -o $(SSN_MODEL_BUILD)/test_ssn_model $(SSN_MODEL_DIR)/test_ssn_model.c \
 	  $(SSN_MODEL_LIB) && $(SSN_MODEL_BUILD)/test_ssn_model'
-	@tail -n 1 build/logs/ssn-model-test.log
+	@tail -n 1 $(CHECK_LOGS)/ssn-model-test.log

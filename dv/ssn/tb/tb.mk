@@ -6,7 +6,6 @@ SSN_TB_BUILD ?= build/ssn_tb
 SSN_TB_BUILDS := c16 soc odd small wide
 SSN_TB_TIMEOUT ?= 600
 CHECK ?= scripts/check.sh
-CHECK_LOGS ?= build/logs
 VERILATOR ?= verilator
 
 # Reference model package and library, as the model's make fragment names them

@@ -6,7 +6,6 @@ SSN_UNIT_JOBS ?= 2
 SSN_UNIT_SEEDS ?= 1 2 3
 SSN_UNIT_TESTS ?= node_stream node_reset
 SSN_UNIT_TIMEOUT ?= 900
-CHECK_LOGS ?= build/logs
 SSN_UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(SSN_UNIT_JOBS) \
   --x-initial unique -CFLAGS -O1
 
