@@ -1,4 +1,16 @@
-// Gate-level APB and cycle tasks
+// Gate-level APB signals and tasks
+
+reg         clk;
+reg  [15:0] paddr;
+reg         psel;
+reg         penable;
+reg         pwrite;
+reg  [31:0] pwdata;
+reg  [ 3:0] pstrb;
+reg  [ 2:0] pprot;
+wire [31:0] prdata;
+wire        pready;
+wire        pslverr;
 
 // Leave the APB idle with its other fields undriven
 task apb_idle;

@@ -24,18 +24,7 @@ module tb_gate_reset;
   parameter int RESET_CYCLES = 1;
   parameter int CHECK_CYCLES = 64;
 
-  reg                        clk;
   reg                        rst_n;
-  reg     [            15:0] paddr;
-  reg                        psel;
-  reg                        penable;
-  reg                        pwrite;
-  reg     [            31:0] pwdata;
-  reg     [             3:0] pstrb;
-  reg     [             2:0] pprot;
-  wire    [            31:0] prdata;
-  wire                       pready;
-  wire                       pslverr;
   reg                        sm_start;
   reg                        sm_abort;
   reg     [NUM_CHANNELS-1:0] chan_in;
@@ -53,6 +42,10 @@ module tb_gate_reset;
   integer                    errors;
   integer                    cycle;
 
+  // APB signals and shared tasks
+  `include "rlb_gate_apb_tasks.svh"
+  `include "rlb_gate_check_tasks.svh"
+
   rlb_top #(
       .NUM_CHAINS(NUM_CHAINS),
       .MAX_CHAIN_LENGTH(MAX_CHAIN_LENGTH),
@@ -65,37 +58,15 @@ module tb_gate_reset;
       .*
   );
 
-  // Report one output that is not 0 or 1
-  task check_known(input [8*12-1:0] name, input [63:0] value, input integer width);
-    integer bit_index;
-    begin
-      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
-        if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
-          if (errors < 20 && cycle > 0) begin
-            $display("[%0d] ERROR %0s[%0d] is %b", cycle, name, bit_index, value[bit_index]);
-          end
-          errors = errors + 1;
-        end
-      end
-    end
-  endtask
-
   task check_outputs;
     begin
-      check_known("scan_en", {56'd0, scan_en}, NUM_DOMAINS);
-      check_known("cut_clk_en", {56'd0, cut_clk_en}, NUM_DOMAINS);
-      check_known("bist_active", {63'd0, bist_active}, 1);
-      check_known("done", {63'd0, done}, 1);
-      check_known("pass", {63'd0, pass}, 1);
-      check_known("fail", {63'd0, fail}, 1);
-      check_known("irq", {63'd0, irq}, 1);
-      check_known("pready", {63'd0, pready}, 1);
-      check_known("pslverr", {63'd0, pslverr}, 1);
-      check_known("chan_out", {{(64 - NUM_CHANNELS){1'b0}}, chan_out}, NUM_CHANNELS);
+      check_known("scan_en", 256'(scan_en), NUM_DOMAINS);
+      check_known("cut_clk_en", 256'(cut_clk_en), NUM_DOMAINS);
+      check_known("bist_active", {255'd0, bist_active}, 1);
+      check_common_known;
+      check_known("chan_out", 256'(chan_out), NUM_CHANNELS);
     end
   endtask
-
-  `include "rlb_gate_apb_tasks.svh"
 
   // Read one register through APB and compare the completion with its reset value
   task apb_read(input [15:0] address, input [31:0] expected);
@@ -106,11 +77,7 @@ module tb_gate_reset;
       next_cycle;
       #4;
       check_outputs;
-      if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== expected) begin
-        $display("[%0d] ERROR read 0x%03h: pready %b pslverr %b prdata %h, expected 1 0 %h", cycle,
-                 address, pready, pslverr, prdata, expected);
-        errors = errors + 1;
-      end
+      check_completion(1'b0, address, expected, 1'b0);
       next_cycle;
       apb_idle;
     end
@@ -135,12 +102,7 @@ module tb_gate_reset;
     // Require unknown outputs before the first edge, or the run would not start from X
     #4;
     check_outputs;
-    if (errors == 0) begin
-      $display("TEST FAILED gate_reset_x: the outputs are known before any clock edge");
-      $finish;
-    end
-    $display("[0] %0d output bits unknown before the first edge", errors);
-    errors = 0;
+    require_unknown_start("gate_reset_x");
 
     // Hold reset, then release it in the low phase
     repeat (RESET_CYCLES) begin

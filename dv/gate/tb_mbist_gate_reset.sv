@@ -7,23 +7,7 @@ module tb_mbist_gate_reset;
   parameter int CHECK_CYCLES = 64;
 
   // Register offsets
-  localparam logic [15:0] ID = 16'h000;
-  localparam logic [15:0] BUILD = 16'h004;
-  localparam logic [15:0] STATUS = 16'h024;
-  localparam logic [15:0] CFG_ERROR = 16'h028;
-  localparam logic [15:0] IRQ_STATUS = 16'h030;
-  localparam logic [15:0] LOG_HEAD0 = 16'h050;
-  localparam logic [15:0] LOG_HEAD1 = 16'h054;
-  localparam logic [15:0] LOG_MASK_LO = 16'h058;
-  localparam logic [15:0] LOG_MASK_HI = 16'h05C;
-  localparam logic [15:0] LOG_COUNT = 16'h060;
-  localparam logic [15:0] LOG_DROPPED = 16'h064;
-  localparam logic [15:0] LOG_POP = 16'h068;
-  localparam logic [15:0] MEM_STATUS0 = 16'h100;
-  localparam logic [15:0] MEM_FAILS0 = 16'h104;
-  localparam logic [15:0] REPAIR_ROW00 = 16'h200;
-  localparam logic [15:0] REPAIR_ROW01 = 16'h204;
-  localparam logic [15:0] REPAIR_IO0 = 16'h208;
+  `include "rlb_gate_mbist_regs.svh"
 
   // Fixed values and port widths of the synthesized build
   localparam logic [31:0] ID_VALUE = 32'h524C_4D42;
@@ -44,19 +28,8 @@ module tb_mbist_gate_reset;
 `endif
   localparam int REPAIR_WIDTH = NUM_MEMS * 2 * (ROW_WIDTH + IO_WIDTH + 2);
 
-  reg clk;
   reg rst_n;
   reg repair_rst_n;
-  reg [15:0] paddr;
-  reg psel;
-  reg penable;
-  reg pwrite;
-  reg [31:0] pwdata;
-  reg [3:0] pstrb;
-  reg [2:0] pprot;
-  wire [31:0] prdata;
-  wire pready;
-  wire pslverr;
   reg sm_start;
   reg sm_abort;
   wire [NUM_MEMS-1:0] mem_test_en;
@@ -84,20 +57,16 @@ module tb_mbist_gate_reset;
   integer unknown_bits;
   integer memory;
 
-  rlb_mbist_top u_dut (.*);
-
+  // APB signals and shared tasks
   `include "rlb_gate_apb_tasks.svh"
   `include "rlb_gate_check_tasks.svh"
 
+  rlb_mbist_top u_dut (.*);
+
   task check_controls;
     begin
-      check_known("done", {255'd0, done}, 1);
-      check_known("pass", {255'd0, pass}, 1);
-      check_known("fail", {255'd0, fail}, 1);
-      check_known("irq", {255'd0, irq}, 1);
+      check_common_known;
       check_known("bist_active", {255'd0, bist_active}, 1);
-      check_known("pready", {255'd0, pready}, 1);
-      check_known("pslverr", {255'd0, pslverr}, 1);
       check_known("mem_test_en", 256'(mem_test_en), NUM_MEMS);
       check_known("mem_ce", 256'(mem_ce), NUM_MEMS);
       check_known("mem_we", 256'(mem_we), NUM_MEMS);
@@ -113,23 +82,18 @@ module tb_mbist_gate_reset;
     end
   endtask
 
-  // Check the outputs of an idle block whose repair registers are zero
-  task check_idle(input apb_idle_cycle);
+  // Check the outputs of an idle block, and the repair outputs once their registers are zero
+  task check_idle(input apb_idle_cycle, input repair_zero);
     begin
       check_controls;
-      check_repair_outputs;
-      check_value("done", done, 0);
-      check_value("pass", pass, 0);
-      check_value("fail", fail, 0);
-      check_value("irq", irq, 0);
+      check_common_idle(apb_idle_cycle);
       check_value("bist_active", bist_active, 0);
       check_value("mem_test_en", mem_test_en, 0);
       check_value("mem_ce", mem_ce, 0);
       check_value("mem_we", mem_we, 0);
-      check_value("repair outputs", repair_outputs, 0);
-      if (apb_idle_cycle) begin
-        check_value("pready", pready, 0);
-        check_value("pslverr", pslverr, 0);
+      if (repair_zero) begin
+        check_repair_outputs;
+        check_value("repair outputs", repair_outputs, 0);
       end
     end
   endtask
@@ -158,17 +122,13 @@ module tb_mbist_gate_reset;
       next_cycle;
       penable = 1'b1;
       #4;
-      check_idle(1'b0);
+      check_idle(1'b0, 1'b1);
       check_value("pready", pready, 0);
       next_cycle;
       #4;
-      check_idle(1'b0);
+      check_idle(1'b0, 1'b1);
       check_known("prdata", 256'(prdata), 32);
-      if (pready !== 1'b1 || pslverr !== 1'b0 || (!write && prdata !== expected)) begin
-        $display("[%0d] ERROR %0s 0x%03h: pready %b pslverr %b prdata %h, expected 1 0 %h", cycle,
-                 write ? "write" : "read", address, pready, pslverr, prdata, expected);
-        errors = errors + 1;
-      end
+      check_completion(write, address, expected, 1'b0);
       next_cycle;
       apb_idle;
     end
@@ -203,22 +163,8 @@ module tb_mbist_gate_reset;
     next_cycle;
     while (cycle < RESET_CYCLES) begin
       #4;
-      check_controls;
-      check_value("pready", pready, 0);
-      check_value("pslverr", pslverr, 0);
-      check_value("done", done, 0);
-      check_value("pass", pass, 0);
-      check_value("fail", fail, 0);
-      check_value("irq", irq, 0);
-      check_value("bist_active", bist_active, 0);
-      check_value("mem_test_en", mem_test_en, 0);
-      check_value("mem_ce", mem_ce, 0);
-      check_value("mem_we", mem_we, 0);
+      check_idle(1'b1, cycle >= 2);
       check_value("prdata", prdata, 0);
-      if (cycle >= 2) begin
-        check_repair_outputs;
-        check_value("repair outputs", repair_outputs, 0);
-      end
       next_cycle;
     end
 
@@ -233,7 +179,7 @@ module tb_mbist_gate_reset;
     $display("[%0d] checking %0d idle cycles", cycle, CHECK_CYCLES);
     repeat (CHECK_CYCLES) begin
       #4;
-      check_idle(1'b1);
+      check_idle(1'b1, 1'b1);
       count_data_unknowns;
       next_cycle;
     end
@@ -267,7 +213,7 @@ module tb_mbist_gate_reset;
     apb_access(1'b0, LOG_HEAD1, 0, 0);
     apb_access(1'b0, LOG_MASK_LO, 0, 0);
     #4;
-    check_idle(1'b1);
+    check_idle(1'b1, 1'b1);
 
     if (unknown_bits != 0) begin
       $display("[%0d] note: %0d unknown mem_addr and mem_wdata bit-cycles outside access cycles",

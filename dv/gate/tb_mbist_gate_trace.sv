@@ -7,24 +7,7 @@ module tb_mbist_gate_trace;
   parameter int SESSION_LIMIT = 30000;
 
   // Register offsets
-  localparam logic [15:0] CTRL = 16'h020;
-  localparam logic [15:0] STATUS = 16'h024;
-  localparam logic [15:0] CFG_ERROR = 16'h028;
-  localparam logic [15:0] IRQ_STATUS = 16'h030;
-  localparam logic [15:0] IRQ_ENABLE = 16'h034;
-  localparam logic [15:0] SESSION_CFG = 16'h040;
-  localparam logic [15:0] BACKGROUND = 16'h044;
-  localparam logic [15:0] LOG_HEAD0 = 16'h050;
-  localparam logic [15:0] LOG_HEAD1 = 16'h054;
-  localparam logic [15:0] LOG_MASK_LO = 16'h058;
-  localparam logic [15:0] LOG_COUNT = 16'h060;
-  localparam logic [15:0] LOG_DROPPED = 16'h064;
-  localparam logic [15:0] LOG_POP = 16'h068;
-  localparam logic [15:0] MEM_STATUS0 = 16'h100;
-  localparam logic [15:0] MEM_FAILS0 = 16'h104;
-  localparam logic [15:0] REPAIR_ROW00 = 16'h200;
-  localparam logic [15:0] REPAIR_ROW01 = 16'h204;
-  localparam logic [15:0] REPAIR_IO0 = 16'h208;
+  `include "rlb_gate_mbist_regs.svh"
 
   // Faults of the memory model: a bit stuck at 1 and a bit stuck at 0
   localparam logic [7:0] STUCK_ONE_WORD = 8'h25;
@@ -32,19 +15,8 @@ module tb_mbist_gate_trace;
   localparam logic [7:0] STUCK_ZERO_WORD = 8'hC3;
   localparam logic [31:0] STUCK_ZERO_MASK = 32'h0002_0000;
 
-  reg                 clk;
   reg                 rst_n;
   reg                 repair_rst_n;
-  reg     [     15:0] paddr;
-  reg                 psel;
-  reg                 penable;
-  reg                 pwrite;
-  reg     [     31:0] pwdata;
-  reg     [      3:0] pstrb;
-  reg     [      2:0] pprot;
-  wire    [     31:0] prdata;
-  wire                pready;
-  wire                pslverr;
   reg                 sm_start;
   reg                 sm_abort;
   wire    [      0:0] mem_test_en;
@@ -70,6 +42,9 @@ module tb_mbist_gate_trace;
   integer             cycle;
   integer             trace;
   reg     [8*256-1:0] trace_name;
+
+  // APB signals and tasks
+  `include "rlb_gate_apb_tasks.svh"
 
   rlb_mbist_top u_dut (.*);
 
@@ -108,8 +83,6 @@ module tb_mbist_gate_trace;
               repair_row_addr, repair_io_en, repair_io_index, bist_active, done, pass, fail, irq,
               rst_n, repair_rst_n);
   end
-
-  `include "rlb_gate_apb_tasks.svh"
 
   // Run one APB access and wait for its completion
   task apb_access(input write, input [15:0] address, input [31:0] data);

@@ -54,18 +54,7 @@ module tb_ssn_gate_reset;
   localparam int WORD_CYCLES = 4 * NETWORK_LATENCY;
   localparam int HISTORY = 1024;
 
-  reg clk;
   reg rst_n;
-  reg [15:0] paddr;
-  reg psel;
-  reg penable;
-  reg pwrite;
-  reg [31:0] pwdata;
-  reg [3:0] pstrb;
-  reg [2:0] pprot;
-  wire [31:0] prdata;
-  wire pready;
-  wire pslverr;
   reg [BUS_WIDTH-1:0] ssn_in_data;
   reg ssn_in_valid;
   wire [BUS_WIDTH-1:0] ssn_out_data;
@@ -91,21 +80,17 @@ module tb_ssn_gate_reset;
   integer host;
   integer random_state;
 
-  rlb_ssn_top u_dut (.*);
-
+  // APB signals and shared tasks
   `include "rlb_gate_apb_tasks.svh"
   `include "rlb_gate_check_tasks.svh"
+
+  rlb_ssn_top u_dut (.*);
 
   task check_controls;
     begin
       check_known("ssn_out_valid", {255'd0, ssn_out_valid}, 1);
       check_known("ssn_active", {255'd0, ssn_active}, 1);
-      check_known("done", {255'd0, done}, 1);
-      check_known("pass", {255'd0, pass}, 1);
-      check_known("fail", {255'd0, fail}, 1);
-      check_known("irq", {255'd0, irq}, 1);
-      check_known("pready", {255'd0, pready}, 1);
-      check_known("pslverr", {255'd0, pslverr}, 1);
+      check_common_known;
       check_known("scan_en", 256'(scan_en), NUM_HOSTS);
       check_known("shift_en", 256'(shift_en), NUM_HOSTS);
       check_known("capture_en", 256'(capture_en), NUM_HOSTS);
@@ -117,20 +102,13 @@ module tb_ssn_gate_reset;
   task check_idle(input apb_idle_cycle, input bus_idle);
     begin
       check_controls;
+      check_common_idle(apb_idle_cycle);
       check_value("ssn_active", ssn_active, 0);
-      check_value("done", done, 0);
-      check_value("pass", pass, 0);
-      check_value("fail", fail, 0);
-      check_value("irq", irq, 0);
       check_value("scan_en", scan_en, 0);
       check_value("shift_en", shift_en, 0);
       check_value("capture_en", capture_en, 0);
       check_value("chan_in", chan_in, 0);
       if (bus_idle) check_value("ssn_out_valid", ssn_out_valid, 0);
-      if (apb_idle_cycle) begin
-        check_value("pready", pready, 0);
-        check_value("pslverr", pslverr, 0);
-      end
     end
   endtask
 
@@ -160,11 +138,7 @@ module tb_ssn_gate_reset;
       #4;
       check_idle(1'b0, 1'b1);
       if (!error) check_known("prdata", 256'(prdata), 32);
-      if (pready !== 1'b1 || pslverr !== error || (!write && !error && prdata !== expected)) begin
-        $display("[%0d] ERROR %0s 0x%03h: pready %b pslverr %b prdata %h, expected 1 %b %h", cycle,
-                 write ? "write" : "read", address, pready, pslverr, prdata, error, expected);
-        errors = errors + 1;
-      end
+      check_completion(write, address, expected, error);
       next_cycle;
       apb_idle;
     end
