@@ -21,8 +21,50 @@ run_field = $(word $(2),$(subst /, ,$(1)))
 run_check = $(1)-$(subst /,-,$(2))
 list_checks = $(foreach run,$(filter-out $(3),$(2)),$(call run_check,$(1),$(run)))
 
+# Drop a finished Verilator build's precompiled headers in make ci, where they take
+# most of the disk space. Elsewhere they stay, because a later build of the same
+# folder would recompile every object without them.
+drop_pch = $(if $(filter 1,$(DROP_PCH)),rm -f $(1)/*.gch,true)
+
 # Start every flop of a testbench from a random value drawn from the run's seed
 random_init = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# Checks of one test list: a build check per testbench build, a coverage clean, one
+# check per line named <prefix>-run/<build>/<test>/<seed>, and the group target.
+# $(1) is the check prefix, $(2) the list's variable prefix and $(3) the group target.
+# The list's make file sets $(2)_LIST, _BUILDS, _TIMEOUT, _BINARY (the testbench, %
+# for the build), _COVERAGE_DATA, _COVERAGE_CLEAN, _RESULT (the log line that each run
+# shows) and optionally _RUN_ARGS, and this sets $(2)_RUNS and $(2)_KNOWN_RUNS. Set
+# _COVERAGE_DATA and _RUN_ARGS with =, because the coverage folders are defined later
+# and $* is known only in the recipe.
+define test_list_checks
+$(2)_RUNS := $$(call list_runs,$$($(2)_LIST))
+$(2)_KNOWN_RUNS := $$(call list_known_runs,$$($(2)_LIST))
+
+# Build each testbench inside a check, so that a build error fails every test of the build
+$(1)-build-%: shared-libraries
+	@$$(CHECK) $(1)-build-$$* $$(MAKE) --no-print-directory $$(patsubst %,$$($(2)_BINARY),$$*)
+
+$(1)-coverage-clean:
+	@mkdir -p $$($(2)_COVERAGE_DATA) && rm -f $$($(2)_COVERAGE_DATA)/$$($(2)_COVERAGE_CLEAN)
+
+# Start each run as soon as its build is done. Every run names its coverage file,
+# because a run without one writes coverage.dat into the work tree.
+$$(foreach run,$$($(2)_RUNS),$$(eval $(1)-run/$$(run): $(1)-build-$$(call run_field,$$(run),1)))
+
+.PHONY: $(3) $(1)-coverage-clean $$(addprefix $(1)-run/,$$($(2)_RUNS))
+
+$$(addprefix $(1)-run/,$$($(2)_RUNS)): $(1)-run/%: $(1)-coverage-clean
+	@$$(CHECK) $$(if $$(filter $$*,$$($(2)_KNOWN_RUNS)),--known) $$(call run_check,$(1),$$*) \
+	  timeout $$($(2)_TIMEOUT) $$(patsubst %,$$($(2)_BINARY),$$(call run_field,$$*,1)) \
+	  +test=$$(call run_field,$$*,2) +seed=$$(call run_field,$$*,3) $$($(2)_RUN_ARGS) \
+	  $$(call random_init,$$(call run_field,$$*,3)) \
+	  $$(call coverage_file,$$(call run_check,$(1),$$*),$$($(2)_COVERAGE_DATA))
+	@grep -h "$$($(2)_RESULT)" $$(CHECK_LOGS)/$$(call run_check,$(1),$$*).log || true
+
+# Need the list, and start the builds first, longest first
+$(3): $$($(2)_LIST) $$(addprefix $(1)-build-,$$($(2)_BUILDS)) $$(addprefix $(1)-run/,$$($(2)_RUNS))
+endef
 
 # Parameter sets: the shipped builds and the corners of every range. Lint and
 # elaboration read the behavioural RAM macro models, synthesis the platform macros.
@@ -54,13 +96,13 @@ all: ci
 CI_JOBS ?= $(shell nproc)
 CI_GOALS := checks lint elab test coverage formal mutants lbist-mutants top-test unit-test \
   mbist-% ssn-% formal-%
-ifeq ($(MAKELEVEL)$(filter-out $(CI_GOALS),$(or $(MAKECMDGOALS),all)),0)
+ifeq ($(MAKELEVEL)$(filter -j%,$(MAKEFLAGS))$(filter-out $(CI_GOALS),$(or $(MAKECMDGOALS),all)),0)
 MAKEFLAGS += -j$(CI_JOBS) --output-sync=target
 endif
 
 # Run every check, record a build step that fails outside a check, then summarize
 ci: results-reset
-	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target checks || \
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target checks DROP_PCH=1 || \
 	  echo "FAIL make-checks" >>build/results.txt
 	@scripts/summary.sh
 

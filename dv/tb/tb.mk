@@ -71,7 +71,7 @@ $(HEADER_LIB): $(HEADER_DIR)/rlb_header_dpi.c $(HEADER_INCLUDE)/rlb_regs.h
 	rm -f $@
 	ar rcs $@ $(HEADER_BUILD)/rlb_header_dpi.o
 
-.PHONY: top-test top-build top-coverage-clean $(addprefix tb-build-,$(TB_BUILDS))
+.PHONY: top-build $(addprefix tb-build-,$(TB_BUILDS))
 
 top-build: $(addprefix build/tb_,$(addsuffix /Vtb_top,$(TB_BUILDS)))
 
@@ -84,29 +84,11 @@ build/tb_%/Vtb_top: $(TB_DEPS)
 	  $(MODEL_PKG) $(TB_SOURCES) $(abspath $(MODEL_LIB)) $(HEADER_LIB) --Mdir build/tb_$* -o Vtb_top \
 	  >build/tb_$*/build.log 2>&1 || (tail -n 30 build/tb_$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: \($(TB_DIR)\|dv/cut\|$(HEADER_DIR)\)/' build/tb_$*/build.log
+	@$(call drop_pch,build/tb_$*)
 
-# Build each testbench inside a check, so that a build error fails every test of the build
-top-build-%: shared-libraries
-	@$(CHECK) top-build-$* $(MAKE) --no-print-directory build/tb_$*/Vtb_top
-
-top-coverage-clean:
-	@mkdir -p $(COVERAGE_DATA) && rm -f $(COVERAGE_DATA)/top-*.dat
-
-# One check per line of the list (build, test, seed and an optional "known" marker),
-# named top-run/<build>/<test>/<seed> and started as soon as its build is done
-TB_RUNS := $(call list_runs,$(TB_LIST))
-TB_KNOWN_RUNS := $(call list_known_runs,$(TB_LIST))
-
-$(foreach run,$(TB_RUNS),$(eval top-run/$(run): top-build-$(call run_field,$(run),1)))
-
-.PHONY: $(addprefix top-run/,$(TB_RUNS))
-
-$(addprefix top-run/,$(TB_RUNS)): top-run/%: top-coverage-clean
-	@$(CHECK) $(if $(filter $*,$(TB_KNOWN_RUNS)),--known) $(call run_check,top,$*) \
-	  timeout $(TB_TIMEOUT) build/tb_$(call run_field,$*,1)/Vtb_top +test=$(call run_field,$*,2) \
-	  +seed=$(call run_field,$*,3) $(call random_init,$(call run_field,$*,3)) \
-	  $(call coverage_file,$(call run_check,top,$*))
-	@grep -h "^PERIOD" $(CHECK_LOGS)/$(call run_check,top,$*).log || true
-
-# Need the list, and start the builds first, longest first
-top-test: $(TB_LIST) $(addprefix top-build-,$(TB_BUILDS)) $(addprefix top-run/,$(TB_RUNS))
+# Test list checks
+TB_BINARY := build/tb_%/Vtb_top
+TB_COVERAGE_DATA = $(COVERAGE_DATA)
+TB_COVERAGE_CLEAN := top-*.dat
+TB_RESULT := ^PERIOD
+$(eval $(call test_list_checks,top,TB,top-test))

@@ -49,12 +49,14 @@ build/unit_pattern_%/Vtb: $(PATTERN_SOURCES) $(MODEL_LIB) $(UNIT_DIR)/unit.vlt
 	timeout 1200 $(VERILATOR) $(UNIT_VFLAGS) $(COVERAGE_VFLAGS) --top-module tb_pattern_gen \
 	  $(call pattern_gparams,pattern_$*) --Mdir $(@D) -o Vtb $(PATTERN_SOURCES) $(MODEL_LIB) \
 	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
+	@$(call drop_pch,$(@D))
 
 build/unit_capture_%/Vtb: $(CAPTURE_SOURCES) $(MODEL_LIB) $(UNIT_DIR)/unit.vlt
 	@mkdir -p $(@D) && rm -f $@
 	timeout 1200 $(VERILATOR) $(UNIT_VFLAGS) $(COVERAGE_VFLAGS) --top-module tb_capture_seq \
 	  -GNUM_DOMAINS=$(PARAMS_capture_$*) --Mdir $(@D) -o Vtb $(CAPTURE_SOURCES) $(MODEL_LIB) \
 	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
+	@$(call drop_pch,$(@D))
 
 # Build inside the check, so that a build error fails every test of the build
 unit_known_flag = $(if $(filter $(1),$(UNIT_KNOWN)),--known)

@@ -39,7 +39,7 @@ MBIST_TB_PARAMS_multi2 := -f rtl/mbist/rlb_mbist_files.f -GNUM_MEMS=2 \
 MBIST_TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_mbist_top --build-jobs 2 \
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(MBIST_TB_DIR)
 
-.PHONY: mbist-top-test mbist-top-build mbist-tb-force mbist-coverage-clean
+.PHONY: mbist-top-build mbist-tb-force
 .PRECIOUS: $(MBIST_TB_BUILD)/%/coverage.txt
 
 mbist-top-build: $(addprefix $(MBIST_TB_BUILD)/,$(addsuffix /Vtb_mbist_top,$(MBIST_TB_BUILDS)))
@@ -59,33 +59,13 @@ $(MBIST_TB_BUILD)/%/Vtb_mbist_top: $(MBIST_TB_DEPS) $(MBIST_TB_BUILD)/%/coverage
 	  -o Vtb_mbist_top >$(MBIST_TB_BUILD)/$*/build.log 2>&1 || \
 	  (tail -n 30 $(MBIST_TB_BUILD)/$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: $(MBIST_TB_DIR)/' $(MBIST_TB_BUILD)/$*/build.log
+	@$(call drop_pch,$(MBIST_TB_BUILD)/$*)
 	@touch $@
 
-# Build each testbench inside a check, so that a build error fails every test of the build
-mbist-build-%: shared-libraries
-	@$(CHECK) mbist-build-$* $(MAKE) --no-print-directory $(MBIST_TB_BUILD)/$*/Vtb_mbist_top
-
-mbist-coverage-clean:
-	@mkdir -p $(MBIST_COVERAGE_DATA) && rm -f $(MBIST_COVERAGE_DATA)/*.dat
-
-# One check per line of the list (build, test, seed and an optional "known" marker),
-# named mbist-run/<build>/<test>/<seed> and started as soon as its build is done. Each
-# run leaves its coverage data under the name of its check and shows its pass lengths.
-MBIST_TB_RUNS := $(call list_runs,$(MBIST_TB_LIST))
-MBIST_TB_KNOWN_RUNS := $(call list_known_runs,$(MBIST_TB_LIST))
-
-$(foreach run,$(MBIST_TB_RUNS),$(eval mbist-run/$(run): mbist-build-$(call run_field,$(run),1)))
-
-.PHONY: $(addprefix mbist-run/,$(MBIST_TB_RUNS))
-
-$(addprefix mbist-run/,$(MBIST_TB_RUNS)): mbist-run/%: mbist-coverage-clean
-	@$(CHECK) $(if $(filter $*,$(MBIST_TB_KNOWN_RUNS)),--known) $(call run_check,mbist,$*) \
-	  timeout $(MBIST_TB_TIMEOUT) $(MBIST_TB_BUILD)/$(call run_field,$*,1)/Vtb_mbist_top \
-	  +test=$(call run_field,$*,2) +seed=$(call run_field,$*,3) +build=$(call run_field,$*,1) \
-	  $(call random_init,$(call run_field,$*,3)) \
-	  $(call coverage_file,$(call run_check,mbist,$*),$(MBIST_COVERAGE_DATA))
-	@grep -h "^PASS_CYCLES" $(CHECK_LOGS)/$(call run_check,mbist,$*).log || true
-
-# Need the list, and start the builds first, longest first
-mbist-top-test: $(MBIST_TB_LIST) $(addprefix mbist-build-,$(MBIST_TB_BUILDS)) \
-  $(addprefix mbist-run/,$(MBIST_TB_RUNS))
+# Test list checks, each run told its build
+MBIST_TB_BINARY := $(MBIST_TB_BUILD)/%/Vtb_mbist_top
+MBIST_TB_COVERAGE_DATA = $(MBIST_COVERAGE_DATA)
+MBIST_TB_COVERAGE_CLEAN := *.dat
+MBIST_TB_RESULT := ^PASS_CYCLES
+MBIST_TB_RUN_ARGS = +build=$(call run_field,$*,1)
+$(eval $(call test_list_checks,mbist,MBIST_TB,mbist-top-test))

@@ -58,6 +58,7 @@ $(MBIST_BUILD)/unit_bira_%/Vtb: $(MBIST_BIRA_SOURCES) $(MBIST_UNIT_VLT)
 	timeout 1200 $(VERILATOR) $(MBIST_UNIT_VFLAGS) --top-module tb_mbist_bira \
 	  $(call mbist_bira_gparams,bira_$*) --Mdir $(@D) -o Vtb $(MBIST_UNIT_VLT) $(MBIST_BIRA_SOURCES) \
 	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
+	@$(call drop_pch,$(@D))
 
 # Build inside the check, so that a build error fails every test of the build
 mbist_unit_known_flag = $(if $(filter $(1),$(MBIST_UNIT_KNOWN)),--known)

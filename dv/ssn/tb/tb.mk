@@ -54,7 +54,7 @@ $(SSN_TB_BUILD)/rlb_ssn_%.f: ssn-tb-force
 SSN_TB_VFLAGS := --binary --timing --assert -Wall --top-module tb_ssn_top --build-jobs 2 \
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -CFLAGS -O1 +incdir+$(SSN_TB_DIR)
 
-.PHONY: ssn-top-test ssn-top-build ssn-tb-force
+.PHONY: ssn-top-build ssn-tb-force
 .PRECIOUS: $(SSN_TB_BUILD)/%/coverage.txt
 
 ssn-top-build: $(addprefix $(SSN_TB_BUILD)/,$(addsuffix /Vtb_ssn_top,$(SSN_TB_BUILDS)))
@@ -75,34 +75,13 @@ $(SSN_TB_BUILD)/%/Vtb_ssn_top: $(SSN_TB_DEPS) $(SSN_TB_BUILD)/%/coverage.txt \
 	  -o Vtb_ssn_top >$(SSN_TB_BUILD)/$*/build.log 2>&1 || \
 	  (tail -n 30 $(SSN_TB_BUILD)/$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: $(SSN_TB_DIR)/' $(SSN_TB_BUILD)/$*/build.log
+	@$(call drop_pch,$(SSN_TB_BUILD)/$*)
 	@touch $@
 
-# Build each testbench inside a check, so that a build error fails every test of the build
-ssn-build-%: shared-libraries
-	@$(CHECK) ssn-build-$* $(MAKE) --no-print-directory $(SSN_TB_BUILD)/$*/Vtb_ssn_top
-
-ssn-coverage-clean:
-	@mkdir -p $(SSN_COVERAGE_DATA) && rm -f $(SSN_COVERAGE_DATA)/*.dat
-
-# One check per line of the list (build, test, seed and an optional "known" marker),
-# named ssn-run/<build>/<test>/<seed> and started as soon as its build is done. Each
-# run writes its coverage data under the name of its check, because a run without a
-# file name writes coverage.dat into the work tree, and shows its measured lines.
-SSN_TB_RUNS := $(call list_runs,$(SSN_TB_LIST))
-SSN_TB_KNOWN_RUNS := $(call list_known_runs,$(SSN_TB_LIST))
-
-$(foreach run,$(SSN_TB_RUNS),$(eval ssn-run/$(run): ssn-build-$(call run_field,$(run),1)))
-
-.PHONY: ssn-coverage-clean $(addprefix ssn-run/,$(SSN_TB_RUNS))
-
-$(addprefix ssn-run/,$(SSN_TB_RUNS)): ssn-run/%: ssn-coverage-clean
-	@$(CHECK) $(if $(filter $*,$(SSN_TB_KNOWN_RUNS)),--known) $(call run_check,ssn,$*) \
-	  timeout $(SSN_TB_TIMEOUT) $(SSN_TB_BUILD)/$(call run_field,$*,1)/Vtb_ssn_top \
-	  +test=$(call run_field,$*,2) +seed=$(call run_field,$*,3) +build=$(call run_field,$*,1) \
-	  $(call random_init,$(call run_field,$*,3)) \
-	  $(call coverage_file,$(call run_check,ssn,$*),$(SSN_COVERAGE_DATA))
-	@grep -h "^TARGET" $(CHECK_LOGS)/$(call run_check,ssn,$*).log || true
-
-# Need the list, and start the builds first, longest first
-ssn-top-test: $(SSN_TB_LIST) $(addprefix ssn-build-,$(SSN_TB_BUILDS)) \
-  $(addprefix ssn-run/,$(SSN_TB_RUNS))
+# Test list checks, each run told its build
+SSN_TB_BINARY := $(SSN_TB_BUILD)/%/Vtb_ssn_top
+SSN_TB_COVERAGE_DATA = $(SSN_COVERAGE_DATA)
+SSN_TB_COVERAGE_CLEAN := *.dat
+SSN_TB_RESULT := ^TARGET
+SSN_TB_RUN_ARGS = +build=$(call run_field,$*,1)
+$(eval $(call test_list_checks,ssn,SSN_TB,ssn-top-test))
