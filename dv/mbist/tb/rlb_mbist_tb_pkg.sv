@@ -133,8 +133,6 @@ package rlb_mbist_tb_pkg;
     bit lock;
     bit [31:0] repair_reg[8][3];
     bit [31:0] repair_prev[8][3];
-    bit [31:0] repair_before_commit[8][3];
-    longint commit_decision = -1;
     bit repair_write_pending;
     int repair_write_mem;
     int repair_write_slot;
@@ -375,10 +373,7 @@ package rlb_mbist_tb_pkg;
       int m;
       int k;
       mask = '1;
-      if (is_repair(addr, m, k)) begin
-        if (d == commit_decision) return repair_before_commit[m][k];
-        return repair_reg[m][k];
-      end
+      if (is_repair(addr, m, k)) return repair_reg[m][k];
       if (is_mem_reg(addr, m, k)) begin
         case (k)
           0: return live(d) ? 0 : held_mem_status[m];
@@ -715,6 +710,16 @@ package rlb_mbist_tb_pkg;
       end
     endfunction
 
+    // In cycle E of a repair session a memory that the commit writes already shows the
+    // committed value, one cycle before its registers hold it
+    function bit shows_commit(longint c, int m);
+      bit [2:0] state;
+      if (sess == null || !sess.started || c != sess.e || sess.cut_at >= 0) return 0;
+      if (sess.aborted || sess.cfg_error != 0 || !sess.analysis) return 0;
+      state = 3'(mbm_mem_status(m));
+      return state == 1 || state == 2;
+    endfunction
+
     // Compare the memory pins of one cycle
     function void check_pins(longint c);
       for (int m = 0; m < build.num_mems; m++) begin
@@ -745,13 +750,17 @@ package rlb_mbist_tb_pkg;
           use_mirror = 1;
         end
         if (use_mirror) begin
+          bit [31:0] shown[3] = repair_prev[m];
+          if (shows_commit(c, m)) begin
+            for (int k = 0; k < 3; k++) shown[k] = 32'(mbm_repair_word(m, k));
+          end
           row_en = 0;
           io_en = 0;
           for (int s = 0; s < 2; s++) begin
-            row_en |= int'(repair_prev[m][s][31]) << s;
-            row_addr[s] = int'(repair_prev[m][s][11:0]);
-            io_en |= int'(repair_prev[m][2][7+8*s]) << s;
-            io_index[s] = int'(repair_prev[m][2][8*s+:6]);
+            row_en |= int'(shown[s][31]) << s;
+            row_addr[s] = int'(shown[s][11:0]);
+            io_en |= int'(shown[2][7+8*s]) << s;
+            io_index[s] = int'(shown[2][8*s+:6]);
           end
         end
 
@@ -850,13 +859,11 @@ package rlb_mbist_tb_pkg;
     // End-of-cycle updates of the repair registers
     function void update_repair(longint c);
       for (int m = 0; m < 8; m++) repair_prev[m] = repair_reg[m];
-      // Commit at the end of cycle E - 2, because the repair outputs already show the committed
-      // values in cycle E, unless rst_n in E - 1 cancels the commit
-      if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c + 2 == sess.e &&
-          !sess.aborted && sess.cfg_error == 0 && !reset_at.exists(c + 1)) begin
-        // Keep the old values for reads decided in E - 1, which the commit has not reached
-        for (int m = 0; m < 8; m++) repair_before_commit[m] = repair_reg[m];
-        commit_decision = c + 1;
+
+      // Commit at the end of cycle E - 1. An rst_n low in E - 1 has already cut the session,
+      // and a repair_rst_n low in the same cycle clears the registers after it.
+      if (sess != null && sess.started && !sess.ended && sess.cut_at < 0 && c + 1 == sess.e &&
+          !sess.aborted && sess.cfg_error == 0) begin
         commit_repair();
       end
       if (repair_write_pending) begin
@@ -865,9 +872,6 @@ package rlb_mbist_tb_pkg;
       end
       if (repair_reset_at.exists(c)) begin
         for (int m = 0; m < 8; m++) repair_reg[m] = '{0, 0, 0};
-        if (commit_decision == c + 1) begin
-          for (int m = 0; m < 8; m++) repair_before_commit[m] = '{0, 0, 0};
-        end
         if (sess != null && in_window(c)) sess.repair_reset_seen = 1;
         if (pending != null) pending.repair_reset_seen = 1;
       end

@@ -109,6 +109,9 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
       "commit_read": test_commit_read();
       "setup_in_access": test_setup_in_access();
       "setup_in_session": test_setup_in_session();
+      "repair_reset_end": test_repair_reset_end();
+      "abort_read": test_abort_read();
+      "log_full_pop": test_log_full_pop();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -398,6 +401,13 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     wait_cycles(10);
     if (vif.bist_active !== 0) error("a locked APB start started a session");
 
+    // Read back what the refused writes must have left
+    read(ADDR_SESSION_CFG, value);
+    read(ADDR_BACKGROUND, value);
+    read(ADDR_PAUSE_CYCLES, value);
+    read(ADDR_ALGO, value);
+    read(ADDR_REPAIR, value);
+
     note("locked: sm_start still runs the reset configuration");
     start(1, s);
     wait_until(s.e + 2);
@@ -609,22 +619,36 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     run_session(0);
   endtask
 
+  // Read back every register that a write refused while busy must have left alone
+  task read_guarded(bit [15:0] algo_addr, bit [15:0] repair_addr);
+    bit [31:0] value;
+    read(ADDR_SESSION_CFG, value);
+    read(ADDR_BACKGROUND, value);
+    read(ADDR_PAUSE_CYCLES, value);
+    read(algo_addr, value);
+    read(repair_addr, value);
+  endtask
+
   task test_busy_writes();
     session_rec s;
     bit [31:0] value;
     bit slverr;
+    longint r;
     write(ADDR_IRQ_ENABLE, 32'h3F);
-    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h3);
+    configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h3, 32'h0000_0021);
     for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
     start(0, s);
     wait_until(s.r + 2);
     repeat (3) begin
       int m = int'($urandom_range(build.num_mems - 1));
+      bit [15:0] algo_addr = ADDR_ALGO + 16'(4 * $urandom_range(15));
+      bit [15:0] repair_addr = ADDR_REPAIR + 16'(16 * m + 4 * $urandom_range(2));
       apb_write(ADDR_SESSION_CFG, $urandom, 4'hF, -1, slverr);
       apb_write(ADDR_BACKGROUND, $urandom, 4'hF, -1, slverr);
-      apb_write(ADDR_PAUSE_CYCLES, $urandom, 4'hF, -1, slverr);
-      apb_write(ADDR_ALGO + 16'(4 * $urandom_range(15)), $urandom, 4'hF, -1, slverr);
-      apb_write(ADDR_REPAIR + 16'(16 * m + 4 * $urandom_range(2)), $urandom, 4'hF, -1, slverr);
+      apb_write(ADDR_PAUSE_CYCLES, ~pause_cycles, 4'hF, -1, slverr);
+      apb_write(algo_addr, $urandom, 4'hF, -1, slverr);
+      apb_write(repair_addr, $urandom, 4'hF, -1, slverr);
+      read_guarded(algo_addr, repair_addr);
       read(ADDR_STATUS, value);
       read(ADDR_MEM + 16'(16 * m), value);
       read(ADDR_MEM + 16'(16 * m + 4), value);
@@ -637,6 +661,30 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     end
     wait_until(s.e + 2);
     readback(s);
+    read_guarded(ADDR_ALGO + 16'h4, ADDR_REPAIR + 16'h8);
+
+    // Run a pause element, so that a refused write that reached the shadow or the table shows
+    // at the pins. An APB start completes in R + 1, so sm_start places a write in R + 2.
+    note("PAUSE_CYCLES and ALGO written in R + 2 and in E - 1 of a session with a pause");
+    program_algo('{32'h0001_0000, 32'h1, 32'h0000_0000});
+    write(ADDR_SESSION_CFG, session_word(8'(all_mems()), 0, 0, 0, 3));
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    sm_start_at[r] = 1;
+    void'(post(ADDR_PAUSE_CYCLES, 1, ~pause_cycles, r + 2));
+    void'(post(ADDR_PAUSE_CYCLES, 0, 0, r + 5));
+    void'(post(ADDR_ALGO + 16'h8, 1, ~algo[2], r + 8));
+    void'(post(ADDR_ALGO + 16'h8, 0, 0, r + 11));
+    void'(post(ADDR_PAUSE_CYCLES, 1, 32'h0000_0100, s.e - 1));
+    void'(post(ADDR_PAUSE_CYCLES, 0, 0, s.e + 2));
+    wait_until(s.e + 6);
+    readback(s);
+    read_guarded(ADDR_ALGO + 16'h8, ADDR_REPAIR);
+
+    // Keep PAUSE_CYCLES as staged, so that a refused write that reached it shows in the pause
+    note("the same session again after the refused writes");
+    run_session(0);
   endtask
 
   // Abort in one phase of a repair session with a pause element, then restart
@@ -884,7 +932,89 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     if (held_dropped == 0) error("log_full expected dropped events");
     configure(session_word(8'(all_mems()), 1, 0, 0, 6), 32'h3);
     run_session(0);
+
+    test_log_full_pop();
   endtask
+
+  task test_log_full_pop();
+    note("pops on a full log, each after events dropped for the full log, then more events");
+    write(ADDR_IRQ_ENABLE, 32'h20);
+    short_algo();
+    for (int m = 0; m < build.num_mems; m++) begin
+      mbm_clear_faults(m);
+      for (int row = 0; row < 24 && row < build.rows[m]; row++) begin
+        stuck(m, row, random_col(m), random_bit(m), 1);
+      end
+    end
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    pop_full_log(4);
+  endtask
+
+  // Pops placed while the log is full, the first after one to four events dropped for the
+  // full log. A write pointer that moved on a drop puts the next taken event in the wrong
+  // entry, which the log read back after the session shows.
+  task pop_full_log(int pops);
+    session_rec s;
+    longint r;
+    longint planned[$];
+    int taken_after = 0;
+    wait_apb_idle();
+    r = vif.cycle + 6;
+    s = predict(r, 1);
+    s.pop_replay = 1;
+    sm_start_at[r] = 1;
+    wait_until(r + 2);
+    plan_full_pops(vif.cycle + 2, s.e - 8, pops, planned, taken_after);
+    note($sformatf("%0d fail events, %0d pops on the full log, %0d events taken after the last",
+                   replay_visible.size(), planned.size(), taken_after));
+    if (planned.size() == 0 || taken_after == 0) begin
+      error("the faults do not fill the log with events taken after a pop");
+    end
+    foreach (planned[i]) begin
+      void'(post(ADDR_LOG_POP, 1, 32'h1, planned[i]));
+      void'(post(ADDR_LOG_COUNT, 0, 0, planned[i] + 3));
+    end
+    wait_until(s.e + 2);
+    if (s.popped != planned.size()) begin
+      error($sformatf("%0d pops planned on the full log, %0d acted", planned.size(), s.popped));
+    end
+    readback(s);
+  endtask
+
+  // Walk the replay's events as the log takes them: one per cycle while it has room, and a
+  // pop in cycle t frees an entry for the events of t + 1 on
+  function void plan_full_pops(longint after, longint limit, int pops, ref longint planned[$],
+                               ref int taken_after);
+    int count = 0;
+    int drops = 0;
+    int target = int'($urandom_range(4, 1));
+    int acted = 0;
+    longint last_cycle = -1;
+    planned.delete();
+    taken_after = 0;
+    for (int i = 0; i < replay_visible.size(); i++) begin
+      longint visible = replay_visible[i];
+      if (visible == last_cycle) continue;
+      last_cycle = visible;
+      while (acted < planned.size() && planned[acted] < visible) begin
+        count--;
+        acted++;
+      end
+      if (count < LOG_ENTRIES) begin
+        count++;
+        if (planned.size() > 0) taken_after++;
+      end else begin
+        drops++;
+        if (drops >= target && planned.size() < pops && visible + 1 > after &&
+            visible + 1 < limit && (planned.size() == 0 || visible + 1 >= planned[$] + 6)) begin
+          planned.push_back(visible + 1);
+          drops = 0;
+          target = int'($urandom_range(4, 1));
+          taken_after = 0;
+        end
+      end
+    end
+  endfunction
 
   // One fault of each class, March C- with solid and bit-index backgrounds
   task test_detect_classes();
@@ -2066,6 +2196,117 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     wait_apb_idle();
     reset_pulse(vif.cycle + 2, 3);
     wait_cycles(6);
+    run_session(0);
+  endtask
+
+  // Pick one of two strings, which a ternary of literals would pad to one width
+  function string choose(bit first, string if_set, string if_clear);
+    if (first) return if_set;
+    return if_clear;
+  endfunction
+
+  // Stuck cells on a diagonal of rows and bits, one more than the spares can cover
+  function void unrepairable_faults(int m);
+    for (int n = 0; n <= build.sr[m] + build.si[m]; n++) begin
+      stuck(m, (5 * n + 1) % build.rows[m], random_col(m), n % build.dw[m], n % 2);
+    end
+  endfunction
+
+  // repair_rst_n low in E - 3, E - 2 and E - 1 of repair sessions that commit every memory,
+  // and that leave memory 0 alone as unrepairable. The commit in E - 1 writes over the reset
+  // values, and a memory that it leaves alone keeps the zero registers.
+  task test_repair_reset_end();
+    session_rec s;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    for (int variant = 0; variant < 6; variant++) begin
+      int back = 3 - variant % 3;
+      bit leave_alone = variant >= 3;
+      int slot;
+      bit [15:0] watched;
+      do slot = int'($urandom_range(2)); while (repair_mask(0, slot) == 0);
+      watched = ADDR_REPAIR + 16'(4 * slot);
+      load_repair();
+      for (int m = 0; m < build.num_mems; m++) begin
+        mbm_clear_faults(m);
+        stuck(m, random_row(m), random_col(m), random_bit(m), 1);
+      end
+      if (leave_alone) begin
+        mbm_clear_faults(0);
+        unrepairable_faults(0);
+      end
+      configure(session_word(8'(all_mems()), 1, 0, 0, 2), 32'h1);
+      note($sformatf("repair_rst_n in E - %0d of a repair session, memory 0 %s", back,
+                     choose(leave_alone, "unrepairable", "repairable")));
+      start(1'(variant % 2), s);
+      repair_reset_pulse(s.e - longint'(back), 1);
+      void'(post(watched, 0, 0, s.e - 4));
+      void'(post(watched, 0, 0, s.e - 1));
+      void'(post(watched, 0, 0, s.e + 2));
+      wait_until(s.e + 2);
+      if (leave_alone != (held_mem_status[0][2:0] == 3'd3)) begin
+        error($sformatf("memory 0: the model predicts state %0d, the test needs %s",
+                        held_mem_status[0][2:0],
+                        choose(leave_alone, "UNREPAIRABLE", "a committed state")));
+      end
+      note($sformatf("memory 0 repair words after the commit: 0x%08h 0x%08h 0x%08h",
+                     repair_reg[0][0], repair_reg[0][1], repair_reg[0][2]));
+      if (back > 1 && !leave_alone && repair_reg[0] == '{0, 0, 0}) begin
+        error("the commit wrote no spare of memory 0, the test needs one");
+      end
+      readback(s);
+    end
+    note("go/no-go session with the registers that the last commit left");
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    run_session(1);
+  endtask
+
+  // Aborts whose flush meets a read in flight. The first failing read of a pass is issued
+  // from three cycles before Q to Q + 2, so that it counts or is discarded by its read latency.
+  task test_abort_read();
+    int step = 6;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+
+    // Fail the r0 read of address step 6 in every memory, with FAST_ROW 0
+    for (int m = 0; m < build.num_mems; m++) begin
+      mbm_clear_faults(m);
+      stuck(m, step / build.col_mux[m], step % build.col_mux[m], random_bit(m), 1);
+    end
+    for (int offset = -3; offset <= 2; offset++) begin
+      session_rec s;
+      longint r;
+      longint read_cycle;
+      longint q;
+      bit analysis = offset % 2 != 0;
+      bit abort_sm = $urandom_range(1) != 0;
+      configure(session_word(8'(all_mems()), analysis, 0, 0, 2), 32'h1);
+      wait_apb_idle();
+      r = vif.cycle + 6;
+
+      // The r0 read of a step is slot 1 of it, on the pins in B + 2 + slot
+      read_cycle = r + 4 + 2 + 4 * longint'(step) + 1;
+      q = read_cycle - longint'(offset);
+      note($sformatf("%s with the failing read issued %0d cycles after Q, %s session",
+                     choose(abort_sm, "sm_abort", "APB abort"), offset,
+                     choose(analysis, "repair", "go/no-go")));
+      s = predict(r, 1, q);
+      sm_start_at[r] = 1;
+      request_abort(abort_sm, q);
+      wait_until(s.e + 2);
+      if (!s.aborted) error("the model did not take the abort");
+
+      // A read issued in Q - RL or earlier makes its fail event, a later one makes none
+      for (int m = 0; m < build.num_mems; m++) begin
+        bit [31:0] counted = (offset <= -build.rl[m]) ? 1 : 0;
+        if (held_mem_fails[m] != counted) begin
+          error($sformatf("memory %0d (RL %0d): the model counts %0d fail events, the rule %0d",
+                          m, build.rl[m], held_mem_fails[m], counted));
+        end
+      end
+      readback(s);
+    end
+    note("restart after the aborts");
     run_session(0);
   endtask
 endclass
