@@ -65,7 +65,15 @@ package rlb_ssn_tb_pkg;
     bit [31:0] expect_data;
     bit expect_slverr;
     bit lost;
+
+    // Setup of another access in the decision cycle, drawn at random or set by a test,
+    // and whether the completion cycle keeps that request on the pins
     bit stray;
+    bit [15:0] stray_addr;
+    bit stray_write;
+    bit [31:0] stray_data;
+    bit [3:0] stray_strb;
+    bit stray_held;
   endclass
 
   // One host's view of a session: its slice, the shifts it owes and what it saw
@@ -497,13 +505,20 @@ package rlb_ssn_tb_pkg;
 
           // Now and then break the protocol with a setup of another access in the
           // decision cycle, which the slave ignores
-          if (stray_percent > 0 && int'($urandom_range(99)) < stray_percent) begin
+          if (!apb_current.stray && stray_percent > 0 &&
+              int'($urandom_range(99)) < stray_percent) begin
             apb_current.stray = 1;
+            apb_current.stray_addr = 16'($urandom);
+            apb_current.stray_write = 1'($urandom);
+            apb_current.stray_data = $urandom;
+            apb_current.stray_strb = 4'($urandom);
+          end
+          if (apb_current.stray) begin
             vif.penable = 0;
-            vif.paddr = 16'($urandom);
-            vif.pwrite = 1'($urandom);
-            vif.pwdata = $urandom;
-            vif.pstrb = 4'($urandom);
+            vif.paddr = apb_current.stray_addr;
+            vif.pwrite = apb_current.stray_write;
+            vif.pwdata = apb_current.stray_data;
+            vif.pstrb = apb_current.stray_strb;
             if (verbose) begin
               note($sformatf("stray setup of %s 0x%03h in the decision cycle of 0x%03h",
                              vif.pwrite ? "write" : "read", vif.paddr, apb_current.addr));
@@ -514,7 +529,7 @@ package rlb_ssn_tb_pkg;
         default: begin
           apb_txn t = apb_current;
           vif.penable = 1;
-          if (t.stray) begin
+          if (t.stray && !t.stray_held) begin
             vif.paddr = t.addr;
             vif.pwrite = t.write;
             vif.pwdata = t.data;

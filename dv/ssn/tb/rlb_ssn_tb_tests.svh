@@ -95,6 +95,8 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
       "cover_abort_drain": test_cover_abort_drain();
       "cover_reset_drain": test_cover_reset_drain();
       "cover_setup_in_access": test_cover_setup_in_access();
+      "stray_in_check": test_stray_in_check();
+      "patterns_long": test_patterns_long();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -2669,6 +2671,196 @@ class rlb_ssn_tb_tests extends rlb_ssn_tb_env;
 
     configure(u);
     session();
+  endtask
+
+  // Stray setup of one kind on an access: a CTRL write of START, ABORT or both, a
+  // configuration write that would make the check pass, a W1C of every IRQ_STATUS bit,
+  // an IRQ_ENABLE write, or a read
+  localparam int STRAY_KINDS = 7;
+
+  function void set_stray(apb_txn t, int kind);
+    t.stray = 1;
+    t.stray_write = 1;
+    t.stray_strb = 4'hF;
+    t.stray_held = 1'($urandom);
+    case (kind)
+      0: {t.stray_addr, t.stray_data} = {REG_CTRL, 32'h1 << CTRL_START};
+      1: {t.stray_addr, t.stray_data} = {REG_CTRL, 32'h1 << CTRL_ABORT};
+      2: begin
+        t.stray_addr = REG_CTRL;
+        t.stray_data = (32'h1 << CTRL_START) | (32'h1 << CTRL_ABORT);
+      end
+      3: {t.stray_addr, t.stray_data} = {REG_PATTERNS, 32'd2};
+      4: {t.stray_addr, t.stray_data} = {REG_IRQ_STATUS, 32'h1F};
+      5: {t.stray_addr, t.stray_data} = {REG_IRQ_ENABLE, ~irq_enable & 32'h1F};
+      default: begin
+        t.stray_addr = REG_CFG_ERROR;
+        t.stray_write = 0;
+      end
+    endcase
+  endfunction
+
+  // Open access of a stray round: a read, a configuration write of the staged value, a
+  // W1C, an IRQ_ENABLE write or an abort
+  function apb_txn post_open(int kind, longint d);
+    bit [15:0] addrs[$];
+    case (kind % 5)
+      0: begin
+        shuffled_reads(addrs);
+        return post_read(addrs[0], d);
+      end
+      1: return post(REG_CAPTURE_PACKETS, 1, staging.capture_packets, d);
+      2: return post(REG_IRQ_STATUS, 1, 32'h1F, d);
+      3: return post(REG_IRQ_ENABLE, 1, $urandom, d);
+      default: return post_ctrl(0, 1, d);
+    endcase
+  endfunction
+
+  // A setup of another access in the decision cycle of an access decided in every cycle
+  // from R + 3, the earliest, to K + 1 of a start, with every kind of stray setup. The
+  // start is refused for PATTERNS 0, SHIFT_LENGTH 0 or SETTLE 0 in turn, and accepted
+  // and run to its end in every fourth round.
+  task test_stray_in_check();
+    setup_t u = base_setup();
+    int span = build.num_hosts + 4;
+    int rounds = 0;
+    int refused = 0;
+    u.shift_length = 3;
+    u.patterns = 2;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    for (int offset = 3; offset <= span + 1; offset++) begin
+      for (int kind = 0; kind < STRAY_KINDS; kind++) begin
+        bit accept = (rounds % 4 == 3);
+        longint r;
+        apb_txn t;
+        string held_text;
+        string start_text;
+
+        // Refuse for one field, and restore the others
+        write(REG_PATTERNS, (accept || rounds % 3 != 0) ? u.patterns : 0);
+        write(REG_SHIFT_LENGTH, (accept || rounds % 3 != 1) ? u.shift_length : 0);
+        write(REG_CAPTURE, (accept || rounds % 3 != 2) ? (u.settle | (u.pulses << 8)) :
+                                                          (u.pulses << 8));
+
+        // Start, then place the access with its stray setup
+        wait_apb_idle();
+        next_stream = make_stream($urandom, mask_mode, valid_mode);
+        r = vif.cycle + 4;
+        void'(post_ctrl(1, 0, r));
+        t = post_open(rounds, r + offset);
+        set_stray(t, kind);
+        held_text = t.stray_held ? ", held in the completion cycle," : "";
+        start_text = accept ? "session" : "refused start";
+        note($sformatf("stray setup of kind %0d%s in decision cycle R + %0d of a %s, K = R + %0d",
+                       kind, held_text, offset, start_text, span));
+        wait_txn(t);
+        if (sess == null || sess.r != r) fail("the start of the round was not accepted");
+        if (sess.refused == accept) begin
+          error($sformatf("start of cycle %0d %s", r, accept ? "refused" : "not refused"));
+        end
+        if (sess.refused) refused++;
+        wait_session();
+        check_counts(sess);
+
+        // Read back what a stray setup taken by mistake would change
+        read(REG_STATUS, last_read);
+        read(REG_IRQ_STATUS, last_read);
+        read(REG_CFG_ERROR, last_read);
+        read(REG_PATTERNS, last_read);
+        read(REG_IRQ_ENABLE, last_read);
+        write(REG_IRQ_STATUS, 32'h1F);
+        if (rounds % 8 == 7) read_all();
+        rounds++;
+      end
+    end
+    note($sformatf("%0d stray setups, %0d in refused starts", rounds, refused));
+    read_all();
+  endtask
+
+  // Sessions of many patterns. The whole stream of each is held, which at one shift per
+  // pattern and a packet of one word is small enough for well over 2^16 patterns.
+  localparam int LONG_PATTERNS = 70_000;
+  localparam int LONG_WATCHDOG = 2_000_000;
+
+  task test_patterns_long();
+    setup_t u;
+    int h = -1;
+    int last = build.num_hosts - 1;
+    longint r;
+    longint shifts;
+    watchdog_cycles = LONG_WATCHDOG;
+
+    // Run one shift per pattern at full rate with the last compare failing, so that the
+    // first-fail record holds the last pattern
+    u = extreme_setup(0);
+    u.patterns = LONG_PATTERNS;
+    size_cores(u.shift_length, 0);
+    configure(u);
+    valid_mode = VALID_FULL;
+    mask_mode = 0;
+    for (int g = 0; g < build.num_hosts; g++) if (u.mode[g] == MODE_COMPARE) h = g;
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    shifts = longint'(u.patterns + 1) * u.shift_length;
+    if (h >= 0) flip_expected(next_stream, h, shifts - 1, 0);
+    note($sformatf("PATTERNS %0d of one shift, %0d words", u.patterns, next_stream.total_words));
+    start(r);
+    wait_long_session();
+    check_counts(sess);
+    if (progress != 32'(u.patterns)) begin
+      error($sformatf("PROGRESS %0d after %0d patterns", progress, u.patterns));
+    end
+    if (h >= 0 && (sess.host[h].first_pattern != 32'(u.patterns - 1) ||
+                   sess.host[h].fail_count != 1)) begin
+      error($sformatf("host %0d first failure at pattern %0d, %0d failing compares", h,
+                      sess.host[h].first_pattern, sess.host[h].fail_count));
+    end
+    read_all();
+
+    // Run a few thousand patterns of a longer load, with wider slices, gaps and masks
+    u = empty_setup();
+    for (int g = 0; g < build.num_hosts; g++) begin
+      random_host(u, g, (g == last) ? MODE_COMPARE : MODE_UNLOAD);
+      if (u.in_bits[g] > 4) u.in_bits[g] = 4;
+      if (u.out_bits[g] > 4) u.out_bits[g] = 4;
+    end
+    u.packet_bits = 0;
+    place(u, 2);
+    u.shift_length = 3;
+    u.patterns = 4_100;
+    u.settle = 2;
+    u.pulses = 2;
+    u.capture_packets = min_capture_packets(u) + 1;
+    size_cores(u.shift_length, 1);
+    configure(u);
+    valid_mode = VALID_RANDOM;
+    mask_mode = 1;
+    next_stream = make_stream($urandom, mask_mode, valid_mode);
+    note($sformatf("PATTERNS %0d of %0d shifts under gaps, %0d words", u.patterns,
+                   u.shift_length, next_stream.total_words));
+    start(r);
+    wait_long_session();
+    check_counts(sess);
+    report_session(sess);
+    if (progress != 32'(u.patterns)) begin
+      error($sformatf("PROGRESS %0d after %0d patterns", progress, u.patterns));
+    end
+    read_all();
+  endtask
+
+  // Wait for a long session, reporting its progress
+  task wait_long_session();
+    session_rec s = sess;
+    longint report_at = vif.cycle + 50_000;
+    while (s.e < 0 && s.q < 0 && s.cut_at < 0 && !s.refused) begin
+      wait_cycles(1);
+      if (vif.cycle >= report_at) begin
+        note($sformatf("%0d of %0d words sent, PROGRESS %0d", s.words_sent, s.total_words,
+                       progress));
+        report_at += 50_000;
+      end
+    end
+    wait_session();
   endtask
 
   `include "rlb_ssn_tb_cover_tests.svh"

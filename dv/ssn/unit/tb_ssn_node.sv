@@ -49,6 +49,14 @@ module tb_ssn_node #(
   } valid_style_e;
 
   typedef enum {
+    IDLE_RESET_NONE,
+    IDLE_RESET_LOADED,
+    IDLE_RESET_ARMED,
+    IDLE_RESET_AFTER_END,
+    IDLE_RESET_GAP
+  } idle_reset_e;
+
+  typedef enum {
     ABORT_NONE,
     ABORT_EARLY,
     ABORT_PACKET,
@@ -109,6 +117,10 @@ module tb_ssn_node #(
   longint aborts;
   longint aborts_in_stream;
   longint resets;
+  longint idle_resets;
+  longint idle_reset_kinds[idle_reset_e];
+  longint armed_markers;
+  longint own_markers_late;
   longint off_sessions;
   longint inserted_bits;
   longint full_slices;
@@ -166,6 +178,13 @@ module tb_ssn_node #(
   longint reset_packet;
   int reset_left;
   bit resets_enabled;
+  bit idle_resets_enabled;
+  idle_reset_e idle_reset_plan;
+  longint idle_reset_cycle;
+
+  // Markers of no session while the node waits for its own
+  bit armed_markers_enabled;
+  longint armed_marker_cycle;
 
   // Driver state
   drive_e drive;
@@ -330,6 +349,19 @@ module tb_ssn_node #(
     // Reset plan
     reset_planned = resets_enabled && ($urandom % 3 == 0);
     reset_packet = longint'($urandom) % (total_packets + 1);
+
+    // Plan a reset outside the stream
+    idle_reset_plan = IDLE_RESET_NONE;
+    idle_reset_cycle = -1;
+    if (idle_resets_enabled) begin
+      case ($urandom % 5)
+        0: idle_reset_plan = IDLE_RESET_LOADED;
+        1: idle_reset_plan = IDLE_RESET_ARMED;
+        2: idle_reset_plan = IDLE_RESET_AFTER_END;
+        3: idle_reset_plan = IDLE_RESET_GAP;
+        default: idle_reset_plan = IDLE_RESET_NONE;
+      endcase
+    end
 
     sessions++;
     if (mode == MODE_OFF) off_sessions++;
@@ -562,6 +594,14 @@ module tb_ssn_node #(
         packet_count >= reset_packet)
       begin_reset();
 
+    // Reset at a planned cycle outside the stream
+    if (drive != DRIVE_RESET && cycle == idle_reset_cycle) begin
+      idle_reset_cycle = -1;
+      idle_resets++;
+      idle_reset_kinds[idle_reset_plan]++;
+      begin_reset();
+    end
+
     case (drive)
       DRIVE_RESET: begin
         rst_n = 1'b0;
@@ -586,6 +626,10 @@ module tb_ssn_node #(
           ctl_bus.clear = 1'b1;
           start_cycle = cycle + 2 + draw(5);
           drive = DRIVE_LOADED;
+
+          // Reset between the new configuration and the start, the start cycle included
+          if (idle_reset_plan == IDLE_RESET_LOADED)
+            idle_reset_cycle = cycle + 1 + draw(int'(start_cycle - cycle));
         end
       end
       DRIVE_LOADED: begin
@@ -596,6 +640,16 @@ module tb_ssn_node #(
           marker_cycle = cycle + 2 + longint'(settle) + draw(20);
           if (abort_plan == ABORT_EARLY)
             abort_cycle = cycle + 1 + longint'($urandom) % (marker_cycle - cycle + 3);
+
+          // Send a marker of no session before the session's own. The node must take it
+          // as the session's marker, because it is the first after the start.
+          armed_marker_cycle = -1;
+          if (armed_markers_enabled && ($urandom % 2 == 0))
+            armed_marker_cycle = cycle + 1 + draw(int'(marker_cycle - cycle - 1));
+
+          // Reset while the node waits for the marker, the marker cycle included
+          if (idle_reset_plan == IDLE_RESET_ARMED)
+            idle_reset_cycle = cycle + 1 + draw(int'(marker_cycle - cycle));
           scan_on = 1'b1;
           clear_scan_unit();
           drive = DRIVE_RUNNING;
@@ -605,6 +659,11 @@ module tb_ssn_node #(
         rst_n = 1'b1;
         valid = next_valid();
         marker = (cycle == marker_cycle);
+        if (cycle == armed_marker_cycle && walk == WALK_ARMED) begin
+          marker = 1'b1;
+          armed_markers++;
+        end
+        if (armed_marker_cycle >= 0 && marker && walk == WALK_ACTIVE) own_markers_late++;
 
         // Plan an abort at a packet or after the trailer
         if (abort_cycle < 0 && abort_plan == ABORT_PACKET && walk == WALK_ACTIVE &&
@@ -627,6 +686,7 @@ module tb_ssn_node #(
           stray_markers = ($urandom % 2 == 0);
           scan_on = 1'b0;
           abort_cycle = -1;
+          if (idle_reset_plan == IDLE_RESET_GAP) idle_reset_cycle = cycle + 1 + draw(gap_left);
         end
       end
     endcase
@@ -637,6 +697,11 @@ module tb_ssn_node #(
     insert = (abort_cycle < 0 || cycle < abort_cycle - 2);
     if (rst_n && valid && walk == WALK_ACTIVE) begin
       sent = walk_word(data, insert);
+
+      // Reset in the cycle after the trailer's word, or while its words are in the node
+      if (walk == WALK_IDLE && idle_reset_plan == IDLE_RESET_AFTER_END && abort_cycle < 0 &&
+          abort_plan != ABORT_LATE)
+        idle_reset_cycle = cycle + 1 + (($urandom % 2 == 0) ? 0 : draw(HOST_LATENCY + 2));
       if (walk == WALK_IDLE && abort_plan == ABORT_LATE) begin
         abort_plan = ABORT_PACKET;
         abort_packet = 0;
@@ -682,16 +747,28 @@ module tb_ssn_node #(
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "node_stream";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("BUILD=%s", build_name)) build_name = "unnamed";
-    if (!$value$plusargs("PACKETS=%d", packet_target)) packet_target = 20_000;
     void'($urandom(seed));
+    packet_target = 20_000;
+    resets_enabled = 1'b0;
+    idle_resets_enabled = 1'b0;
+    armed_markers_enabled = 1'b0;
     case (test_name)
-      "node_stream": resets_enabled = 1'b0;
+      "node_stream": ;
       "node_reset": resets_enabled = 1'b1;
+      "node_idle_reset": begin
+        idle_resets_enabled = 1'b1;
+        packet_target = 4_000;
+      end
+      "node_armed_marker": begin
+        armed_markers_enabled = 1'b1;
+        packet_target = 4_000;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test name", test_name);
         $fatal(1);
       end
     endcase
+    void'($value$plusargs("PACKETS=%d", packet_target));
     $display("test %s build %s: BUS_WIDTH %0d MAX_PACKET_BITS %0d lanes %0d/%0d host %0d of %0d seed %0d",
              test_name, build_name, BUS_WIDTH, MAX_PACKET_BITS, IN_LANES, OUT_LANES, HOST_INDEX,
              NUM_HOSTS, seed);
@@ -705,6 +782,12 @@ module tb_ssn_node #(
     aborts = 0;
     aborts_in_stream = 0;
     resets = 0;
+    idle_resets = 0;
+    armed_markers = 0;
+    own_markers_late = 0;
+    idle_reset_plan = IDLE_RESET_NONE;
+    idle_reset_cycle = -1;
+    armed_marker_cycle = -1;
     off_sessions = 0;
     inserted_bits = 0;
     full_slices = 0;
@@ -738,10 +821,15 @@ module tb_ssn_node #(
     while (packets_checked < packet_target || drive != DRIVE_GAP) run_cycle();
     repeat (2 * RING) run_cycle();
 
+    if (idle_resets_enabled)
+      $display("idle resets: %0d with the configuration loaded, %0d armed, %0d after the trailer, %0d in a gap",
+               idle_reset_kinds[IDLE_RESET_LOADED], idle_reset_kinds[IDLE_RESET_ARMED],
+               idle_reset_kinds[IDLE_RESET_AFTER_END], idle_reset_kinds[IDLE_RESET_GAP]);
     $display(
-        "NODE_SUMMARY build=%s test=%s seed=%0d packets=%0d slices=%0d words=%0d sessions=%0d off=%0d aborts=%0d in_stream=%0d resets=%0d whole_packet_slices=%0d inserted_bits=%0d cycles=%0d errors=%0d",
+        "NODE_SUMMARY build=%s test=%s seed=%0d packets=%0d slices=%0d words=%0d sessions=%0d off=%0d aborts=%0d in_stream=%0d resets=%0d idle_resets=%0d armed_markers=%0d own_markers_in_stream=%0d whole_packet_slices=%0d inserted_bits=%0d cycles=%0d errors=%0d",
         build_name, test_name, seed, packets_checked, slices_checked, words_checked, sessions,
-        off_sessions, aborts, aborts_in_stream, resets, full_slices, inserted_bits, cycle, errors);
+        off_sessions, aborts, aborts_in_stream, resets, idle_resets, armed_markers,
+        own_markers_late, full_slices, inserted_bits, cycle, errors);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
       $display("PASS");

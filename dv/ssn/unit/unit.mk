@@ -4,7 +4,7 @@ SSN_UNIT_DIR := dv/ssn/unit
 SSN_UNIT_BUILD ?= build/ssn_unit
 SSN_UNIT_JOBS ?= 2
 SSN_UNIT_SEEDS ?= 1 2 3
-SSN_UNIT_TESTS ?= node_stream node_reset
+SSN_UNIT_TESTS ?= node_stream node_reset node_idle_reset node_armed_marker
 SSN_UNIT_TIMEOUT ?= 900
 SSN_UNIT_VFLAGS := --binary --timing --assert -Wall --build-jobs $(SSN_UNIT_JOBS) \
   --x-initial unique -CFLAGS -O1
@@ -63,12 +63,14 @@ $(addprefix $(SSN_UNIT_BUILD)/,$(addsuffix /Vtb,$(SSN_HOP_BUILDS))): \
 	timeout 1200 $(VERILATOR) $(SSN_UNIT_VFLAGS) --top-module tb_ssn_hop \
 	  $(addprefix -G,$(SSN_HOP_GPARAMS_$*)) --Mdir $(@D) -o Vtb \
 	  $(SSN_UNIT_VLT) $(SSN_HOP_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
+	@$(call drop_pch,$(@D))
 
 $(SSN_UNIT_BUILD)/%/Vtb: $(SSN_NODE_SOURCES) $(SSN_UNIT_VLT)
 	@mkdir -p $(@D) && rm -f $@
 	timeout 1200 $(VERILATOR) $(SSN_UNIT_VFLAGS) --top-module tb_ssn_node \
 	  $(addprefix -G,$(SSN_NODE_GPARAMS_$*)) -GMAX_PACKET_BITS=4096 --Mdir $(@D) -o Vtb \
 	  $(SSN_UNIT_VLT) $(SSN_NODE_SOURCES) > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
+	@$(call drop_pch,$(@D))
 
 # Build inside the check, so that a build error fails every run of the build
 ssn_unit_known_flag = $(if $(filter $(1),$(SSN_UNIT_KNOWN)),--known)
