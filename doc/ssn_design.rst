@@ -148,7 +148,8 @@ Node
   ``out_bits``. Every other slice run takes ``out_bits``.
 * Alignment: ``ctl.start`` arms the node, the marker slot arms word 0, and the
   first valid word at or after it is word 0. The node disarms after the
-  trailer's slice and on ``ctl.abort_session``.
+  trailer's slice and on ``ctl.abort_session``. A further marker before the
+  node disarms is ignored.
 
 Scan unit
 ~~~~~~~~~
