@@ -173,14 +173,68 @@ module rlb_ssn_formal_stream
 
   always_comb if (!initialized) assume (!rst_n);
 
+  // Count the session's packets
+  // A place is a pattern and a packet within it. Pattern P holds the final unload
+  // packets, the trailer at packet S and nothing after it.
+  typedef logic [PATTERNS_WIDTH-1:0] pattern_t;
+  typedef logic [SHIFT_LENGTH_WIDTH:0] count_t;
+
+  typedef struct packed {
+    pattern_t pattern;
+    count_t   packet;
+  } place_t;
+
+  count_t   shift_packets;
+  count_t   period;
+  pattern_t pattern_count;
+
+  assign shift_packets = count_t'(session.shift_length);
+  assign period = shift_packets + count_t'(session.capture_packets);
+  assign pattern_count = pattern_t'(session.patterns);
+
+  function automatic place_t place_after(place_t place);
+    place_t result;
+    if (place.pattern < pattern_count && place.packet == period - 1'b1) begin
+      result.pattern = place.pattern + 1'b1;
+      result.packet  = '0;
+    end else begin
+      result.pattern = place.pattern;
+      result.packet  = place.packet + 1'b1;
+    end
+    return result;
+  endfunction
+
+  function automatic logic shift_type(place_t place);
+    if (place.pattern < pattern_count) return place.packet < shift_packets;
+    return place.pattern == pattern_count && place.packet <= shift_packets;
+  endfunction
+
+  function automatic logic trailer(place_t place);
+    return place.pattern == pattern_count && place.packet == shift_packets;
+  endfunction
+
+  function automatic kind_e packet_kind(place_t place);
+    if (trailer(place)) return KIND_TRAILER;
+    if (shift_type(place)) return KIND_SHIFT;
+    return KIND_CAPTURE;
+  endfunction
+
+  function automatic logic last_load_shift(place_t place);
+    return place.pattern < pattern_count && place.packet == shift_packets - 1'b1;
+  endfunction
+
   // Follow the session
-  // The end by the trailer is taken from the node, whose packet kinds the
-  // top-level tests compare with the reference model.
-  logic aligned_q;
-  logic take;
-  pos_t pos_q;
+  // The session ends at the word that holds the last bit of the trailer's
+  // slice, found from the harness's own count of words and packets.
+  logic   aligned_q;
+  logic   take;
+  logic   finish;
+  pos_t   pos_q;
+  place_t place_q;
+  place_t next_place;
 
   assign take = initialized && armed_q && !abort && in_valid && (aligned_q || in_marker);
+  assign next_place = place_after(place_q);
 
   always_ff @(posedge clk) begin
     initialized <= 1'b1;
@@ -191,7 +245,7 @@ module rlb_ssn_formal_stream
       armed_q   <= active;
       aligned_q <= 1'b0;
     end else begin
-      if (dut.finish) armed_q <= 1'b0;
+      if (finish) armed_q <= 1'b0;
       if (armed_q && in_marker) aligned_q <= 1'b1;
     end
   end
@@ -199,26 +253,63 @@ module rlb_ssn_formal_stream
   // Count the packet position of each word taken, wrapping by one subtract
   always_ff @(posedge clk) begin
     if (start) begin
-      pos_q <= '0;
+      pos_q   <= '0;
+      place_q <= '0;
     end else if (take) begin
-      pos_q <= (pos_q + BUS_STEP >= packet_length) ? pos_q + BUS_STEP - packet_length :
-          pos_q + BUS_STEP;
+      if (pos_q + BUS_STEP >= packet_length) begin
+        pos_q   <= pos_q + BUS_STEP - packet_length;
+        place_q <= next_place;
+      end else begin
+        pos_q <= pos_q + BUS_STEP;
+      end
     end
   end
 
+  // Classify the packet at the word's start and the one after it
+  logic  here_shift;
+  logic  after_shift;
+  logic  here_trailer;
+  logic  after_trailer;
+  kind_e here_kind;
+  kind_e after_kind;
+  logic  here_last_shift;
+  logic  after_last_shift;
+
+  assign here_shift = shift_type(place_q);
+  assign after_shift = shift_type(next_place);
+  assign here_trailer = trailer(place_q);
+  assign after_trailer = trailer(next_place);
+  assign here_kind = packet_kind(place_q);
+  assign after_kind = packet_kind(next_place);
+  assign here_last_shift = last_load_shift(place_q);
+  assign after_last_shift = last_load_shift(next_place);
+
   // Place every word bit in its packet
+  // Only the out bits of a shift-type packet of an unload host may change.
   word_t out_region;
   logic  slice_ends;
+  kind_e ends_kind;
+  logic  ends_last_shift;
 
   always_comb begin
     slice_ends = 1'b0;
+    finish = 1'b0;
+    ends_kind = KIND_SHIFT;
+    ends_last_shift = 1'b0;
     for (int index = 0; index < BUS_WIDTH; index++) begin
       pos_t packet_bit;
+      logic later;
       packet_bit = pos_q + pos_t'(index);
-      if (packet_bit >= packet_length) packet_bit -= packet_length;
-      out_region[index] = take && unload && packet_bit >= offset &&
-          packet_bit < offset + out_length;
-      if (take && packet_bit == slice_last) slice_ends = 1'b1;
+      later = packet_bit >= packet_length;
+      if (later) packet_bit -= packet_length;
+      out_region[index] = take && unload && (later ? after_shift : here_shift) &&
+          packet_bit >= offset && packet_bit < offset + out_length;
+      if (take && packet_bit == slice_last) begin
+        slice_ends = 1'b1;
+        finish = later ? after_trailer : here_trailer;
+        ends_kind = later ? after_kind : here_kind;
+        ends_last_shift = later ? after_last_shift : here_last_shift;
+      end
     end
   end
 
@@ -262,12 +353,16 @@ module rlb_ssn_formal_stream
     end
   end
 
-  // Check that the node counts the words and hands over each slice
-  logic ends_q = 1'b0;
-  logic initialized_q = 1'b0;
+  // Check that the node takes the words and hands over each slice with its kind
+  logic  ends_q = 1'b0;
+  kind_e ends_kind_q;
+  logic  ends_last_shift_q;
+  logic  initialized_q = 1'b0;
 
   always_ff @(posedge clk) begin
     ends_q <= slice_ends && rst_n;
+    ends_kind_q <= ends_kind;
+    ends_last_shift_q <= ends_last_shift;
     initialized_q <= initialized;
   end
 
@@ -275,6 +370,10 @@ module rlb_ssn_formal_stream
     if (initialized_q && !previous_reset) begin
       words_taken : assert (dut.take == take);
       slice_handed : assert (scan_bus.slice_valid == ends_q);
+    end
+    if (ends_q) begin
+      slice_kind :
+      assert (scan_bus.kind == ends_kind_q && scan_bus.last_shift == ends_last_shift_q);
     end
   end
 
@@ -315,7 +414,7 @@ module rlb_ssn_formal_stream
       end else if (take && tracking_q) begin
         remaining_q <= remaining_q - BUS_STEP;
       end
-      if (!armed_q || dut.finish) tracking_q <= 1'b0;
+      if (!armed_q || finish) tracking_q <= 1'b0;
       handed_q <= due;
     end
   end
@@ -351,9 +450,70 @@ module rlb_ssn_formal_stream
   assign num_slice = num_t'(slice_length);
   assign num_bus = num_t'(BUS_WIDTH);
 
+  // Encode a place as the node's packet kinds do, for the packet whose slice
+  // completes next and the one after it
+  place_t current_place;
+  place_t following_place;
+
+  assign current_place   = pos_q <= slice_last ? place_q : next_place;
+  assign following_place = place_after(current_place);
+
+  function automatic logic [1:0] node_phase(place_t place);
+    if (place.pattern < pattern_count) return 2'd0;
+    if (place.packet < shift_packets) return 2'd1;
+    if (place.packet == shift_packets) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  function automatic logic node_capture(place_t place);
+    return place.pattern < pattern_count && place.packet >= shift_packets;
+  endfunction
+
+  function automatic logic [SHIFT_LENGTH_WIDTH-1:0] node_index(place_t place);
+    if (place.pattern < pattern_count || place.packet < shift_packets) begin
+      return SHIFT_LENGTH_WIDTH'(place.packet);
+    end
+    return SHIFT_LENGTH_WIDTH'(shift_packets - 1'b1);
+  endfunction
+
+  function automatic logic [PATTERN_INDEX_WIDTH-1:0] node_pattern(place_t place);
+    if (place.pattern < pattern_count) return PATTERN_INDEX_WIDTH'(place.pattern);
+    return PATTERN_INDEX_WIDTH'(pattern_count - 1'b1);
+  endfunction
+
+  logic                           place_legal;
+  logic                           current_matches;
+  logic                           following_matches;
+  logic                           current_capture;
+  logic                           current_last_shift;
+  logic                           following_capture;
+  logic [                    1:0] current_phase;
+  logic [                    1:0] following_phase;
+  logic [ SHIFT_LENGTH_WIDTH-1:0] following_index;
+  logic [PATTERN_INDEX_WIDTH-1:0] following_pattern;
+
+  assign place_legal = place_q.pattern <= pattern_count &&
+      (place_q.pattern == pattern_count ? place_q.packet <= shift_packets :
+                                          place_q.packet < period) &&
+      (!here_trailer || pos_q <= slice_last);
+
+  assign current_phase = node_phase(current_place);
+  assign current_capture = node_capture(current_place);
+  assign current_last_shift = last_load_shift(current_place);
+  assign following_capture = node_capture(following_place);
+  assign following_phase = node_phase(following_place);
+  assign following_index = node_index(following_place);
+  assign following_pattern = node_pattern(following_place);
+
+  assign current_matches = dut.current_q.phase == current_phase &&
+      dut.current_q.capture == current_capture && dut.current_q.last_shift == current_last_shift;
+  assign following_matches = dut.next_q.phase == following_phase &&
+      dut.next_q.capture == following_capture && dut.next_q.index == following_index &&
+      dut.next_q.pattern == following_pattern;
+
   always_comb begin
     if (initialized && !previous_reset) begin
-      lemma_armed : assert (armed_q == dut.armed_q && aligned_q == dut.aligned_q);
+      armed_to_trailer : assert (armed_q == dut.armed_q && aligned_q == dut.aligned_q);
     end
     if (initialized && !previous_reset && !previous_clear) begin
       lemma_session : assert (dut.session_q == dut.session_d);
@@ -365,7 +525,9 @@ module rlb_ssn_formal_stream
               int'(host.offset) + slice_bits(
           host
       ) <= int'(session.packet_bits) && host.in_bits != '0 && int'(host.in_bits) <= IN_LANES &&
-          host.out_bits != '0 && int'(host.out_bits) <= OUT_LANES && pos_q < packet_length);
+          host.out_bits != '0 && int'(host.out_bits) <= OUT_LANES && pos_q < packet_length &&
+          session.shift_length != '0 && int'(session.shift_length) <= MAX_SHIFT_LENGTH &&
+          session.patterns != '0 && int'(session.patterns) <= MAX_PATTERNS);
       lemma_track :
       assert (!tracking_q || (offset + pos_t'(lane_q) < pos_q && pos_q <= slice_last &&
                               remaining_q == slice_last - pos_q));
@@ -387,6 +549,10 @@ module rlb_ssn_formal_stream
               FUNNEL_SHIFT_WIDTH'(num_offset - num_pos + num_t'(SLICE_WIDTH)) &&
               dut.runs_q.b_shift ==
               FUNNEL_SHIFT_WIDTH'(num_offset + num_packet - num_pos + num_t'(SLICE_WIDTH)));
+    end
+    if (initialized && armed_q) begin
+      lemma_place : assert (place_legal);
+      lemma_packets : assert (current_matches && following_matches);
     end
     if (initialized && tracking_q) begin
       lemma_tracking : assert (armed_q);

@@ -4,12 +4,14 @@ bw9
 
 [options]
 mode prove
-# The lemmas tie the node's position, runs and slice buffer to the harness, so an
-# induction length of 6 covers the four-cycle bus pipeline and the slice hand-over.
+# The lemmas tie the node's position, runs, packet kinds and slice buffer to the
+# harness, so an induction length of 6 covers the four-cycle bus pipeline and the
+# slice hand-over.
 depth 6
 
+# Bitwuzla, because Yices needs more than four minutes for the induction of bw9.
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 bw8: read_slang --top rlb_ssn_formal_stream -f dv/formal/rlb_ssn_formal.f

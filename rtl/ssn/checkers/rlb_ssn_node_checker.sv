@@ -27,7 +27,11 @@ module rlb_ssn_node_checker #(
     input logic signed            [                         NUM_WIDTH-1:0] position,
     input logic                   [                         BUS_WIDTH-1:0] insert_a,
     input logic                   [                         BUS_WIDTH-1:0] insert_b,
-    input logic                   [       rlb_ssn_pkg::MAX_SLICE_BITS-1:0] slice
+    input logic                   [       rlb_ssn_pkg::MAX_SLICE_BITS-1:0] slice,
+    input rlb_ssn_pkg::kind_e                                              kind,
+    input logic                                                            last_shift,
+    input logic                   [            rlb_ssn_pkg::MAX_LANES-1:0] out_bits,
+    input logic                   [            rlb_ssn_pkg::MAX_LANES-1:0] out_bits_prev
 );
 
   localparam int LATENCY = rlb_ssn_pkg::HOST_LATENCY;
@@ -35,49 +39,72 @@ module rlb_ssn_node_checker #(
 
   typedef logic [BUS_WIDTH-1:0] word_t;
   typedef logic [SLICE_LIMIT-1:0] slice_t;
+  typedef logic [rlb_ssn_pkg::MAX_LANES-1:0] lanes_t;
+  typedef logic [$clog2(rlb_ssn_pkg::MAX_LANES)-1:0] lane_t;
 
   // Session constants
-  int     packet_length;
-  int     slice_length;
-  int     slice_last;
-  int     out_start;
-  int     out_end;
-  int     shift_packets;
-  int     period;
-  int     pattern_count;
-  logic   active;
-  logic   unload;
+  int                 packet_length;
+  int                 slice_length;
+  int                 slice_last;
+  int                 out_start;
+  int                 out_end;
+  int                 shift_packets;
+  int                 period;
+  int                 pattern_count;
+  logic               active;
+  logic               unload;
 
   // Own session, alignment and packet count
-  logic   own_armed_q;
-  logic   own_aligned_q;
-  int     own_position_q;
-  int     own_packet_q;
-  int     own_pattern_q;
-  int     next_packet;
-  int     next_pattern;
-  logic   current_shift_type;
-  logic   next_shift_type;
-  logic   current_trailer;
-  logic   next_trailer;
-  logic   own_take;
-  logic   own_finish;
+  logic               own_armed_q;
+  logic               own_aligned_q;
+  int                 own_position_q;
+  int                 own_packet_q;
+  int                 own_pattern_q;
+  int                 next_packet;
+  int                 next_pattern;
+  logic               current_shift_type;
+  logic               next_shift_type;
+  logic               current_trailer;
+  logic               next_trailer;
+  logic               current_first_load;
+  logic               next_first_load;
+  logic               current_completes;
+  logic               next_completes;
+  logic               current_last_shift;
+  logic               next_last_shift;
+  rlb_ssn_pkg::kind_e current_kind;
+  rlb_ssn_pkg::kind_e next_kind;
+  logic               own_take;
+  logic               own_finish;
 
   // Bits that may change, and the words of the last four cycles
-  word_t  out_region;
-  word_t  data_history_q     [LATENCY];
-  word_t  region_history_q   [LATENCY];
-  word_t  unchanged_bits;
-  logic   inserting;
+  word_t              out_region;
+  word_t              first_load;
+  word_t              from_prev;
+  lane_t              out_lane           [BUS_WIDTH];
+  word_t              data_history_q     [  LATENCY];
+  word_t              region_history_q   [  LATENCY];
+  word_t              first_history_q    [  LATENCY];
+  word_t              prev_history_q     [  LATENCY];
+  lane_t              lane_history_q     [  LATENCY] [BUS_WIDTH];
+  lanes_t             out_bits_q;
+  lanes_t             out_bits_prev_q;
+  word_t              unchanged_bits;
+  word_t              expected_out;
+  logic               inserting;
 
   // Own slices
-  slice_t slice_mask;
-  slice_t own_buffer_q;
-  slice_t own_buffer;
-  slice_t own_slice_q;
-  slice_t own_slice;
-  logic   own_end_q;
-  logic   own_end;
+  slice_t             slice_mask;
+  slice_t             own_buffer_q;
+  slice_t             own_buffer;
+  slice_t             own_slice_q;
+  slice_t             own_slice;
+  logic               own_end_q;
+  logic               own_end;
+  rlb_ssn_pkg::kind_e own_kind;
+  rlb_ssn_pkg::kind_e own_kind_q;
+  logic               own_last_shift;
+  logic               own_last_shift_q;
 
   assign packet_length = int'(packet_bits);
   assign slice_length = rlb_ssn_pkg::slice_bits(host);
@@ -110,14 +137,31 @@ module rlb_ssn_node_checker #(
     next_shift_type = shift_type(next_pattern, next_packet);
     current_trailer = own_pattern_q == pattern_count && own_packet_q == shift_packets;
     next_trailer = next_pattern == pattern_count && next_packet == shift_packets;
+    current_first_load = (own_pattern_q == 0 && own_packet_q < shift_packets) ||
+        (own_pattern_q == 1 && own_packet_q == 0);
+    next_first_load = (next_pattern == 0 && next_packet < shift_packets) ||
+        (next_pattern == 1 && next_packet == 0);
+    current_completes = own_position_q <= slice_last && own_position_q + BUS_WIDTH > slice_last;
+    next_completes = own_position_q + BUS_WIDTH - packet_length > slice_last;
+    current_last_shift = own_pattern_q < pattern_count && own_packet_q == shift_packets - 1;
+    next_last_shift = next_pattern < pattern_count && next_packet == shift_packets - 1;
+    current_kind = current_trailer ? rlb_ssn_pkg::KIND_TRAILER :
+        current_shift_type ? rlb_ssn_pkg::KIND_SHIFT : rlb_ssn_pkg::KIND_CAPTURE;
+    next_kind = next_trailer ? rlb_ssn_pkg::KIND_TRAILER :
+        next_shift_type ? rlb_ssn_pkg::KIND_SHIFT : rlb_ssn_pkg::KIND_CAPTURE;
   end
 
   // Take every valid word from the session marker's slot on
   assign own_take = own_armed_q && !ctl_abort && in_valid && (own_aligned_q || in_marker);
 
   // Place each word bit in its packet
+  // Out bits of shift-type packets 0 to S are zero. A later packet takes the scan
+  // unit's out_bits, or out_bits_prev in the word that completes its slice when
+  // that completion starts a shift.
   always_comb begin
     own_finish = 1'b0;
+    own_kind = rlb_ssn_pkg::KIND_SHIFT;
+    own_last_shift = 1'b0;
     for (int index = 0; index < BUS_WIDTH; index++) begin
       int   packet_bit;
       logic later;
@@ -126,8 +170,14 @@ module rlb_ssn_node_checker #(
       if (later) packet_bit -= packet_length;
       out_region[index] = own_take && unload && (later ? next_shift_type : current_shift_type) &&
           packet_bit >= out_start && packet_bit < out_end;
-      if (own_take && packet_bit == slice_last && (later ? next_trailer : current_trailer)) begin
-        own_finish = 1'b1;
+      first_load[index] = later ? next_first_load : current_first_load;
+      from_prev[index] = later ? next_completes && !next_trailer :
+          current_completes && !current_trailer;
+      out_lane[index] = lane_t'(packet_bit - out_start);
+      if (own_take && packet_bit == slice_last) begin
+        own_finish = later ? next_trailer : current_trailer;
+        own_kind = later ? next_kind : current_kind;
+        own_last_shift = later ? next_last_shift : current_last_shift;
       end
     end
   end
@@ -185,7 +235,9 @@ module rlb_ssn_node_checker #(
 
   always_ff @(posedge clk) begin
     own_buffer_q <= own_buffer;
-    own_slice_q  <= own_slice;
+    own_slice_q <= own_slice;
+    own_kind_q <= own_kind;
+    own_last_shift_q <= own_last_shift;
     if (!rst_n) own_end_q <= 1'b0;
     else own_end_q <= own_end;
   end
@@ -195,13 +247,34 @@ module rlb_ssn_node_checker #(
   always_ff @(posedge clk) begin
     data_history_q[0]   <= in_data;
     region_history_q[0] <= out_region;
+    first_history_q[0]  <= first_load;
+    prev_history_q[0]   <= from_prev;
+    lane_history_q[0]   <= out_lane;
     for (int stage = 1; stage < LATENCY; stage++) begin
       data_history_q[stage]   <= data_history_q[stage-1];
       region_history_q[stage] <= region_history_q[stage-1];
+      first_history_q[stage]  <= first_history_q[stage-1];
+      prev_history_q[stage]   <= prev_history_q[stage-1];
+      lane_history_q[stage]   <= lane_history_q[stage-1];
     end
     if (ctl_abort) begin
       region_history_q[1] <= '0;
       region_history_q[2] <= '0;
+    end
+  end
+
+  // Keep the out bits that the insertion stage saw
+  always_ff @(posedge clk) begin
+    out_bits_q <= out_bits;
+    out_bits_prev_q <= out_bits_prev;
+  end
+
+  always_comb begin
+    for (int index = 0; index < BUS_WIDTH; index++) begin
+      lane_t lane;
+      lane = lane_history_q[LATENCY-1][index];
+      if (prev_history_q[LATENCY-1][index]) expected_out[index] = out_bits_prev_q[lane];
+      else expected_out[index] = out_bits_q[lane];
     end
   end
 
@@ -227,14 +300,26 @@ module rlb_ssn_node_checker #(
   assert property (p_marker_latency)
   else $error("bus_out.marker differs from bus_in.marker four cycles before");
 
-  // Check that only the out bits of a shift-type packet's unload slice change
+  // Check that only the out bits of a shift-type packet's unload slice change,
+  // and that those of shift-type packets 0 to S leave as zero
   property p_outside_unchanged;
     @(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY
-        (unchanged_bits | region_history_q[LATENCY-1]) == '1;
+        (unchanged_bits | region_history_q[LATENCY-1]) == '1 &&
+        (out_data & region_history_q[LATENCY-1] & first_history_q[LATENCY-1]) == '0;
   endproperty
   a_outside_unchanged :
   assert property (p_outside_unchanged)
-  else $error("word bit outside the out bits of a shift-type unload slice changed");
+  else $error("bit outside the unload out bits changed, or a first-load out bit not zero");
+
+  // Check that the out bits of later packets come from the scan unit
+  property p_out_bits_source;
+    @(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY
+        ((out_data ^ expected_out) & region_history_q[LATENCY-1] &
+         ~first_history_q[LATENCY-1]) == '0;
+  endproperty
+  a_out_bits_source :
+  assert property (p_out_bits_source)
+  else $error("out bit other than the scan unit's out_bits or out_bits_prev");
 
   // Check that a word completes at most one slice
   property p_one_slice;
@@ -259,6 +344,15 @@ module rlb_ssn_node_checker #(
   a_slice_at_end :
   assert property (p_slice_at_end)
   else $error("slice_valid not in the cycle after the word holding the slice's last bit");
+
+  // Check the packet kind of every slice handed over
+  property p_slice_kind;
+    @(posedge clk) disable iff (!rst_n) slice_valid |-> kind == own_kind_q &&
+        last_shift == own_last_shift_q;
+  endproperty
+  a_slice_kind :
+  assert property (p_slice_kind)
+  else $error("slice handed over with the wrong kind or last_shift");
 
   // Check that every slice bit comes from its packet bit
   property p_slice_bits;
@@ -338,5 +432,9 @@ bind rlb_ssn_node rlb_ssn_node_checker #(
     .position(ahead_q.pos),
     .insert_a(mask_a_q),
     .insert_b(mask_b_q),
-    .slice(scan.slice)
+    .slice(scan.slice),
+    .kind(scan.kind),
+    .last_shift(scan.last_shift),
+    .out_bits(scan.out_bits),
+    .out_bits_prev(scan.out_bits_prev)
 );
