@@ -14,3 +14,4 @@ dv/formal/rlb_ssn_formal_scan.sv
 dv/formal/rlb_ssn_formal_done.sv
 rtl/ssn/checkers/rlb_ssn_regfile_model.sv
 dv/formal/rlb_ssn_formal_regfile.sv
+dv/formal/rlb_ssn_formal_network.sv

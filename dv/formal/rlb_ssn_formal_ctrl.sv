@@ -44,7 +44,11 @@ module rlb_ssn_formal_ctrl
   );
 
   // Recompute the start check from the specification's causes
+  // The product C * PACKET_BITS is registered in the first cycle of the check, where the
+  // controller takes its own. Yosys maps the two onto one multiplier cell, so the solver
+  // compares registers instead of matching two multipliers at full width.
   logic [CFG_ERROR_WIDTH-1:0] causes;
+  logic [31:0] capture_product_q;
 
   always_comb begin
     int   packet_length;
@@ -60,7 +64,8 @@ module rlb_ssn_formal_ctrl
     causes[ERR_PATTERNS] = session.patterns == '0 || int'(session.patterns) > MAX_PATTERNS;
     causes[ERR_SETTLE] = session.settle == '0;
     causes[ERR_PULSES] = session.pulses == '0 || int'(session.pulses) > MAX_PULSES;
-    causes[ERR_WINDOW] = (int'(session.capture_packets) + 1) * packet_length < window * BUS_WIDTH;
+    causes[ERR_WINDOW] = longint'(capture_product_q) + longint'(packet_length) <
+        longint'(window * BUS_WIDTH);
     for (int h = 0; h < NUM_HOSTS; h++) begin
       logic h_active;
       int   h_low;
@@ -126,6 +131,11 @@ module rlb_ssn_formal_ctrl
         else drain_count <= drain_count - 1'b1;
       end
     end
+  end
+
+  // Register the product where the controller takes its own
+  always_ff @(posedge clk) begin
+    if (check_line[0]) capture_product_q <= 32'(session.capture_packets) * 32'(session.packet_bits);
   end
 
   // Check the start: a launch only for a legal configuration, and a refusal with its causes

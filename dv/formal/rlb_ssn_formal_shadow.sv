@@ -42,12 +42,4 @@ module rlb_ssn_formal_shadow
     end
   end
 
-  // Keep the two factors of the capture-window product small
-  // A solver cannot match two multipliers of full width in the time that CI allows,
-  // so the product is proved for packets of up to 31 bits and up to 7 capture packets.
-  always_comb begin
-    packet_bits_small : assume (int'(session.packet_bits) < 32);
-    capture_packets_small : assume (int'(session.capture_packets) < 8);
-  end
-
 endmodule
