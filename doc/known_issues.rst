@@ -208,18 +208,21 @@ are its open targets and weaknesses.
        is the same in every pass.
    * - Requests that meet in the testbench
      - ``mbist`` abort_meet, abort_repair_reset, abort_end_repair_reset,
-       start_chain, staging_meet, log_pop, irq_meet, log_restart, chain_writes
-       and commit_read drive requests that meet, on the small and SoC builds
-       with one or two seeds. log_restart starts accepted, refused and aborted
-       sessions while the fail log still holds entries, full with drops or
-       with its pointers moved by pops. chain_writes writes ``ALGO``, the
-       repair registers and ``SESSION_CFG`` in R + 1 of an ``sm_start``
-       arbitrated in E. commit_read reads repair registers decided in E - 1.
-       An APB start cannot be followed by a write in R + 1, because its own
-       access completes in R + 1. Not tested: write data or strobes that
-       change in an intruding setup phase, which the specification leaves
-       open, and ``repair_rst_n`` low in E - 2 of a repair session, where
-       the testbench's mirror applies the commit early and would lose it.
+       start_chain, staging_meet, log_pop, irq_meet, log_restart, chain_writes,
+       commit_read, repair_reset_end and abort_read drive requests that meet,
+       on the small and SoC builds with one or two seeds. log_restart starts
+       accepted, refused and aborted sessions while the fail log still holds
+       entries, full with drops or with its pointers moved by pops.
+       chain_writes writes ``ALGO``, the repair registers and ``SESSION_CFG``
+       in R + 1 of an ``sm_start`` arbitrated in E. commit_read reads repair
+       registers decided in E - 1. repair_reset_end drives ``repair_rst_n``
+       low in E - 3, E - 2 and E - 1 of repair sessions that commit memory 0
+       or leave it alone, and the testbench's mirror applies the commit at
+       the end of E - 1, over the reset values. abort_read aborts with a
+       failing read issued in each cycle from Q - 3 to Q + 2. An APB start
+       cannot be followed by a write in R + 1, because its own access
+       completes in R + 1. Not tested: write data or strobes that change in
+       an intruding setup phase, which the specification leaves open.
      - None known.
    * - Setup phase inside an open APB access
      - ``mbist`` setup_in_access drives a setup phase in the decision cycle
@@ -252,13 +255,23 @@ are its open targets and weaknesses.
        inside a generate loop was shown to fire for one instance only. Every
        assertion of the three proof harnesses now has a concurrent twin in
        the checkers, and each of the 13 twins added for that fired on its own
-       deliberate fault in a copy of the RTL. ``a_read_in_test`` is reached
-       by soc abort_meet only, because the other abort tests never abort with
-       a read in flight. Three of those faults pass the tests with the
-       checkers off: a refused ``PAUSE_CYCLES`` write reaching staging
+       deliberate fault in a copy of the RTL. ``a_read_in_test`` was reached
+       by soc abort_meet only, because the other abort tests never aborted
+       with a read in flight. abort_read now aborts with reads in flight on
+       the small, SoC and multi2 builds, and whether it reaches the property
+       there was not measured. Three of those faults passed the tests with
+       the checkers off: a refused ``PAUSE_CYCLES`` write reaching staging
        (busy_writes), the log's write pointer moving on a full log
-       (log_full), and a head written from the wrong entry, which the ports
-       cannot show. The APB checker's block properties now follow its own
+       (log_full), and a head written from the wrong entry. busy_writes and
+       lock now read back every guarded register after the refused writes,
+       and busy_writes refuses writes in a session with a pause element and
+       runs that session again on the staged values. log_full and
+       log_full_pop pop the full log after one to four events dropped for
+       the full log, let events be taken after each pop, and read back every
+       entry and ``LOG_DROPPED``. Neither
+       fault has been run against the changed tests. The head written from
+       the wrong entry still passes with the checkers off, because the ports
+       cannot show it. The APB checker's block properties now follow its own
        model of decision cycles and its own copy of each access's request,
        so a setup phase inside an open access starts no access for them, and
        m_access_follows_setup and m_request_stable accept that setup phase
@@ -288,12 +301,17 @@ are its open targets and weaknesses.
      - Description
      - Corruption or hang
    * - Reach of the proofs and gate-level checks
-     - The formal proofs cover one unit each at small sizes, and no proof
-       covers a whole host, so the time from a session's last word to
-       ``done`` is proved only unit by unit (Verification, Streaming-scan
-       network, Formal proofs). At gate level each netlist runs four
-       top-level tests on one seed and a reset from X, with zero-delay cell
-       models (``make gate-test-ssn_soc``, ``make gate-test-ssn_small``).
+     - The formal proofs cover one unit each at small sizes, except
+       ``ssn_network``, which covers the controller with one or two whole
+       hosts on an 8-bit bus, with packets of up to 16 bits, up to 3
+       patterns, 3 shift packets and 7 capture packets. It proves the time
+       from the word that completes the last trailer to ``done``, and that no
+       shift or capture pulse comes outside a session, at that size only, and
+       its harness repeats the top's connections instead of taking the top
+       (Verification, Streaming-scan network, Formal proofs). At gate level
+       each netlist runs four top-level tests on one seed and a reset from X,
+       with zero-delay cell models (``make gate-test-ssn_soc``, ``make
+       gate-test-ssn_small``).
      - A limit of the checks.
    * - Saturation of the failing-compare count
      - No simulation reaches 2\ :sup:`32` failing compares, and Verilator
@@ -319,36 +337,52 @@ are its open targets and weaknesses.
        the same lanes. On hosts of different lane counts the testbench cores
        capture differently, so broadcast_lanes takes the expected bits from
        one host's core, and the others fail as the model predicts. A separate
-       abort can follow a start no earlier than its cycle *R* + 3, and no W1C
-       meets the ``START_IGNORED`` event at one edge, because APB decisions
-       are at least three cycles apart. ``PATTERNS`` above 600 (up to
-       2\ :sup:`24`) is only start-checked, never run, because the testbench
-       holds each session's whole stream. The node testbench sends no stray
-       marker while a host waits for its session's marker, and resets it only
-       while a stream runs. The model's self-test checks its random sessions
-       against a second derivation written from the same reading of the
-       specification.
+       abort can follow a start no earlier than its cycle *R* + 3, which
+       abort_sweep and stray_in_check reach, because APB decisions are at
+       least three cycles apart. For the same reason no W1C meets the
+       ``START_IGNORED`` event at one edge. The event is set at the end of
+       cycle *R* + 1 of the ignored start, where the W1C would need its
+       decision cycle, and a setup phase placed in the start's decision cycle
+       is ignored. patterns_long runs 70,000 patterns on the small build, and
+       larger ``PATTERNS`` values (up to 2\ :sup:`24`) are only
+       start-checked. Every pattern takes at least ``WINDOW`` words, so
+       2\ :sup:`24` patterns take over 8·10\ :sup:`7` cycles, which is more
+       than an hour at the 19,000 cycles per second of patterns_long without
+       coverage (``make ssn-top-test``). The testbench and the model also
+       hold each session's whole stream, and the model generates at most
+       2\ :sup:`27` bits of it. The model's self-test checks its random
+       sessions against a second derivation written from the same reading of
+       the specification.
      - A limit of the tests.
    * - Setup phase inside an open APB access
      - apb_stray and cover_setup_in_access place a setup of another access
-       in the decision cycle of an open access, and reads_busy reads every
-       register while ``STATUS.BUSY`` is high, in sessions, drains and
-       refused starts' checks. apb_stray runs no refused start, so no stray
-       setup falls in a refused start's check. The deliberate register-file
-       fault that refused reads while busy has not been run against
-       reads_busy.
+       in the decision cycle of an open access. stray_in_check places one in
+       every decision cycle from *R* + 3 to *K* + 1 of refused and accepted
+       starts, and holds about half of them through the completion cycle.
+       reads_busy reads every register while ``STATUS.BUSY`` is high, in
+       sessions, drains and refused starts' checks. Two deliberate
+       register-file faults, each planted in a copy of the RTL, fail every
+       reads_busy run on the small and SoC builds with the checkers on and
+       off: reads refused while busy, and reads that return zero while busy.
      - None known.
    * - Reach of the node and repeater checkers
-     - ``a_outside_unchanged`` states which bits a host may change, not their
-       values, which the node testbench and the top-level tests compare with
-       their own stream models. The ``ssn_stream`` proof states that property
-       and the take rule more weakly, with an out-bit region that ignores the
-       packet kind and the session end taken from the node, so the packet
-       kinds of both are checked in simulation only. The
-       repeater checker takes ``STAGES`` from the hop that it is bound to, so
-       a top that gives a hop the wrong stage count is caught only by the
-       top-level tests. At 0 stages it compares the hop's ports in one cycle,
-       which only a change of the hop's own assignments can break.
+     - ``a_outside_unchanged`` checks the values that the specification fixes
+       at the node: every bit outside the out bits of a shift-type packet's
+       unload slice leaves unchanged, and the out bits of shift-type packets 0
+       to ``S`` leave as zero. The later out bits are samples of the core,
+       which the node cannot see, so ``a_out_bits_source`` checks only that
+       they come from the scan unit's ``out_bits``, or from ``out_bits_prev``
+       in the word that completes their slice. Their values are compared with
+       the reference model in the top-level tests and with a bit-serial stream
+       in the node testbench. The ``ssn_stream`` proof finds the packet kinds
+       and the session end from its own count of words and packets, but
+       proves no out-bit values. The repeater checker takes ``STAGES`` from
+       the hop that it is bound to. The top checker takes every hop's stage
+       count from the top's ``HOP_STAGES`` instead, so a top that gives a hop
+       the wrong count fires ``a_host_arrival`` or ``a_network_latency``. It
+       reads the top's bus links and marker by their names in
+       ``rlb_ssn_top``, so a change of those names needs a bind edit. At 0
+       stages both checkers compare a hop's ports in the same cycle.
      - None known.
    * - Size of the SoC build
      - ``make synth-ssn_soc`` maps the SoC build to 32,559 cells and 4,961

@@ -913,9 +913,23 @@ cycle, and its register reads with the specification's rules. You run one with
    * - An APB access in the first cycle after each reset
      - ``reset_access``, ``reset_mid``
      - small
-   * - Writes refused under ``LOCK`` and while busy, and a W1C meeting its event
+   * - Writes refused under ``LOCK`` and while busy, each register read back
+       after them, and a W1C meeting its event
      - ``lock``, ``busy_writes``, ``staging_meet``, ``irq_meet``
      - small
+   * - ``repair_rst_n`` in *E* - 3, *E* - 2 and *E* - 1 of a repair session,
+       with memory 0 committed and with it left alone as unrepairable
+     - ``repair_reset_end``
+     - small, soc
+   * - An abort with a failing read issued in each cycle from *Q* - 3 to
+       *Q* + 2, counted or discarded by its read latency
+     - ``abort_read``
+     - small, soc, multi2
+   * - Pops on a full fail log after one to four events dropped for the full
+       log, with events taken after each pop, then every entry and
+       ``LOG_DROPPED`` read back
+     - ``log_full_pop``, ``log_full``
+     - small, multi3, soc
    * - A session started with entries left in the fail log, full with drops
        or with its pointers moved by pops
      - ``log_restart``
@@ -1110,8 +1124,12 @@ specification, and neither reads the RTL.
      - ``make ssn-model-test``
    * - Node and repeater testbenches
      - ``rlb_ssn_node`` at bus widths 8, 13, 32 and 64 against a bit-serial
-       implementation of the stream, over 120,000 packets per bus width, and
-       ``rlb_ssn_hop`` at 0, 1 and 2 stages
+       implementation of the stream, over 144,000 packets per bus width, and
+       ``rlb_ssn_hop`` at 0, 1 and 2 stages. Besides random sessions
+       (node_stream), the node tests reset the node in mid-stream
+       (node_reset) and while no stream runs (node_idle_reset), and send a
+       marker of no session while the node waits for its own
+       (node_armed_marker)
      - ``make ssn-unit-test``
    * - Top-level tests
      - every core-side pin, ``ssn_out`` and the result ports every cycle
@@ -1279,6 +1297,20 @@ every slice bit reaches its ``chan_in`` lane exactly once and in order.
      - ``penable`` dropped in the decision cycle of an open access with a write
        of other data to ``SHIFT_LENGTH``, which the read-back must show
        changed nothing
+   * - stray_in_check
+     - a setup of another access in the decision cycle of an access decided
+       in each cycle from *R* + 3 to *K* + 1 of a start, whose configuration
+       the check refuses in three rounds of four. The setup is a
+       ``CTRL`` write of ``START``, ``ABORT`` or both, a ``PATTERNS`` write
+       that would let the check pass, a W1C of every ``IRQ_STATUS`` bit, an
+       ``IRQ_ENABLE`` write or a read, and about half of them are held
+       through the completion cycle. The open access is a read, a
+       configuration write, a W1C, an ``IRQ_ENABLE`` write or an abort.
+   * - patterns_long
+     - 70,000 patterns of one shift at full rate with only the last compare
+       failing, so that ``PROGRESS`` and ``FIRST_PATTERN`` pass
+       2\ :sup:`16`, then 4,100 patterns of three shifts with random gaps and
+       masks, on the small build
 
 reset_phases, abort_meet, irq_meet and busy_edges first run a reference session
 at full rate, whose timeline then repeats exactly from any request cycle *R*.
@@ -1531,19 +1563,23 @@ sessions that ran to their end.
 Formal proofs
 ~~~~~~~~~~~~~
 
-Each proof runs in ``make formal`` on one unit at small sizes, with the unit's
-inputs held to its contract by assumptions, and ``make formal-NAME`` runs one
-(for example ``make formal-ssn_stream``). Every proof is unbounded. smtbmc with
-Yices proves the first five by k-induction. Their induction length covers the
-unit's pipeline once the harness's lemmas tie the unit's counters and position
-registers to the harness's own. ``ssn_done`` and ``ssn_regfile`` are proved by
-abc pdr, which needs neither an induction length nor lemmas, and each also has
-a cover task that reaches the cases it proves. The count and repeater proofs
-start from any value of every register. The others start from a reset in the
-first cycle and take free reset, configuration and request inputs after it,
-and the data flops without reset start from any value. The times in brackets
-are those of ``make formal-NAME`` in one run of the seven proofs side by side
-(``make -j7``) while the machine ran other jobs.
+Each proof runs in ``make formal`` at small sizes, with its inputs held to
+their contract by assumptions, and ``make formal-NAME`` runs one (for example
+``make formal-ssn_stream``). Every proof takes one unit except ``ssn_network``,
+which takes the controller with whole hosts. Every proof is unbounded. smtbmc
+proves the first five and ``ssn_network`` by k-induction, with Yices, except
+``ssn_stream`` and ``ssn_network``, which take Bitwuzla because Yices needs
+more than three minutes for one of their tasks. Their induction length covers
+the pipeline once the harness's lemmas tie the counters and position registers
+to the harness's own. ``ssn_done`` and ``ssn_regfile`` are proved by abc pdr,
+which needs neither an induction length nor lemmas, and each also has a cover
+task that reaches the cases it proves. The count and repeater proofs start
+from any value of every register. The others start from a reset in the first
+cycle and take free reset, configuration and request inputs after it, and the
+data flops without reset start from any value. The times in brackets are those
+of ``make formal-NAME`` in one run of seven proofs side by side (``make -j7``)
+while the machine ran other jobs, except those of ``ssn_stream``, ``ssn_ctrl``
+and ``ssn_network``, each from a run of that proof alone beside other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1566,18 +1602,25 @@ are those of ``make formal-NAME`` in one run of the seven proofs side by side
      - ``rlb_ssn_hop``, 8-bit bus, 0, 1 and 2 stages, 4 (9 s)
      - ``a_latency``, ``a_data``
    * - ``ssn_stream``
-     - valid and marker leave 4 cycles after they enter, every bit of a valid
-       word outside the out bits of an unload slice leaves unchanged, no bit
-       of a word seen in or after the cycle before an abort request changes,
-       the node takes exactly the valid words from the marker on,
-       hands over a slice exactly after the word that holds its last bit,
-       and a picked bit of the stream reaches its own slice bit
+     - valid and marker leave 4 cycles after they enter. Every bit of a valid
+       word leaves unchanged except the out bits of a shift-type packet in an
+       unload slice, so capture packets and the bits after the trailer's
+       slice pass unchanged. No bit of a word seen in or after the cycle
+       before an abort request changes. The node stays armed and takes
+       exactly the valid words from the marker to the word that holds the
+       last bit of the trailer's slice. It hands over a slice exactly after
+       the word that holds its last bit, with the kind and ``last_shift`` of
+       its packet, and a picked bit of the stream reaches its own slice bit.
+       The harness finds each bit's packet, the packet kinds and the session
+       end from its own count of words and packets, for any legal
+       ``PACKET_BITS``, ``SHIFT_LENGTH``, ``CAPTURE_PACKETS`` and
+       ``PATTERNS``
      - ``rlb_ssn_node`` on an 8-bit bus with ``MAX_PACKET_BITS`` 16 and 2/2
        lanes, and on a 9-bit bus with ``MAX_PACKET_BITS`` 20 and 3/1 lanes,
-       6 (70 s)
+       Bitwuzla, 6 (98 s)
      - ``a_valid_latency``, ``a_marker_latency``, ``a_outside_unchanged``,
        ``a_abort_words``, ``a_take_rule``, ``a_slice_at_end``,
-       ``a_slice_bits``
+       ``a_slice_kind``, ``a_slice_bits``
    * - ``ssn_scan``
      - one shift for every shift slice, with the slice's ``IN`` bits on
        ``chan_in`` and the lanes from ``IN_BITS`` up low, ``chan_in`` held
@@ -1606,7 +1649,8 @@ are those of ``make formal-NAME`` in one run of the seven proofs side by side
        away for ``NETWORK_LATENCY`` cycles and then sets ``ABORTED`` and its
        event
      - ``rlb_ssn_ctrl`` with two and with three hosts on an 8-bit bus and
-       ``MAX_PACKET_BITS`` 16, 8 (66 s)
+       ``MAX_PACKET_BITS`` 16, every configuration field at its full width,
+       8 (67 s in a run of this proof alone)
      - ``a_start_only_idle``, ``a_decide_in_time``, ``a_launch_after_check``,
        ``a_refuse_after_check``, ``a_launch_legal``, ``a_refusal_causes``,
        ``a_refusal``, ``a_abort_strobe``, ``a_drain_length``,
@@ -1652,6 +1696,31 @@ are those of ``make formal-NAME`` in one run of the seven proofs side by side
        ``r_mapped_write_accepted``, ``r_rdata_zero_idle``,
        ``r_command_in_decision``, ``r_start_forwarded``,
        ``r_abort_forwarded`` and ``r_irq_follows_status``
+   * - ``ssn_network``
+     - let *c* be the cycle in which the word that completes the trailer's
+       slice of the last active host *h* to finish enters ``ssn_in``. Unless
+       an abort acts first, ``done`` rises and ``ssn_active`` falls in cycle
+       *c* + D(*h*) + 5 and no earlier, and ``ssn_active`` falls at no other
+       time except after an acting abort. No ``shift_en`` or ``capture_en``
+       pulse comes while ``ssn_active`` is low. After an acting abort every
+       ``scan_en``, ``shift_en`` and ``capture_en`` stays low until the next
+       accepted start, and ``BUSY`` stays high until cycle *Q* + 2 +
+       ``NETWORK_LATENCY`` and falls then. The harness finds the trailer's
+       word from its own count of the stream's packets, with
+       ``ssn_in_valid`` free in every cycle. A cover task reaches a session
+       end and the end of an abort's drain
+     - the controller, the input stage and the real host and repeater units,
+       connected as in ``rlb_ssn_top``: one host of 1/1 lanes (``hosts1``),
+       or two such hosts with one repeater stage after the first
+       (``hosts2``). 8-bit bus, ``MAX_PACKET_BITS`` 16, ``PATTERNS`` and
+       ``SHIFT_LENGTH`` up to 3, ``CAPTURE_PACKETS`` up to 7, ``SETTLE`` up
+       to 3, every other field free within the start check. Induction length
+       8 for ``hosts1`` and 10 for ``hosts2`` (28 s and 125 s, 126 s in
+       all with the cover task)
+     - in ``rlb_ssn_network_checker``: ``a_end_on_time``,
+       ``a_end_not_early``, ``a_active_until_end``, ``a_shift_in_session``,
+       ``a_capture_in_session``, ``a_halted_core``, and ``a_drain_length``
+       of the controller checker
 
 Together, ``ssn_ctrl`` and ``ssn_stream`` give the block's exclusive ownership
 of the out bits. A session runs only when no unload slice overlaps another
@@ -1661,27 +1730,45 @@ Three proofs give the abort bound of the specification. Every core-side output
 is idle from cycle *Q* + 2 (``ssn_scan``), no word that a host sees from
 *Q* − 1 on changes (``ssn_stream``), and ``ssn_active`` is low from *Q* + 2
 and the block idle after a drain of ``NETWORK_LATENCY`` cycles (``ssn_ctrl``).
+``ssn_network`` proves the core-side part and the drain again across a whole
+network.
 
 The end of a session follows from four proofs. A host hands over its trailer's
-slice after the word that holds its last bit (``ssn_stream``) and sets
+slice, marked as the trailer, after the word that holds its last bit
+(``ssn_stream``) and sets
 ``FINISHED`` three cycles later (``ssn_scan``). ``done`` rises, and
 ``ssn_active`` and ``BUSY`` fall, one cycle after the last active host's
 ``FINISHED`` (``ssn_done``), which is cycle *W* + 5, where *W* is the cycle in
 which the last host to finish sees the word that completes its trailer.
 ``IRQ_STATUS.DONE`` is set in that same cycle, and ``irq`` one cycle later
 when it is enabled (``ssn_regfile``).
+``ssn_network`` proves the same bound across the whole path, from the cycle
+*c* in which that word enters ``ssn_in``: *W* is *c* + D(*h*), so ``done``
+rises in cycle *c* + D(*h*) + 5.
+Its lemmas tie each node's position and packet counters and each scan unit's
+session state to the harness's own place of the word that the host sees, and
+each open capture window to the stream. While a window is open, the last bit
+of the next shift-type slice lies more than (*L* − 1) · ``BUS_WIDTH`` stream
+bits ahead of the host's next word, where *L* is the number of cycles left in
+the window. The start check's capture-window inequality makes this hold when
+the window opens, which is how the proof shows that no capture pulse falls
+outside a session.
 
 The proofs leave these to the top-level tests:
 
-* ``ssn_stream`` takes the end of a session at the trailer from the node
-  itself, and checks the kind of each slice only through the scan unit's
-  proof, because the packet kinds need the session's counters, which the
-  model compares in every top-level test.
-* ``ssn_ctrl`` proves the start check for packets of up to 31 bits and up to
-  7 capture packets only, because the solver cannot match the harness's
-  capture-window product with the controller's at full width in the time that
-  CI allows. ``ssn_done`` shares those assumptions, although the end of a
-  session depends on neither field.
+* ``ssn_stream`` proves which bits a node may change, not the values of the
+  out bits. Zero out bits in shift-type packets 0 to ``S`` depend on the scan
+  unit, and the later ones are the core's samples. ``a_outside_unchanged``
+  and ``a_out_bits_source`` check them in simulation only (Assertions in
+  simulation).
+* ``ssn_ctrl`` and ``ssn_done`` take every configuration field at its full
+  width, so the capture-window cause is proved for packets of up to 8,191
+  bits in the register and up to 4,095 capture packets. The harness of
+  ``ssn_ctrl`` registers the product ``CAPTURE_PACKETS`` · ``PACKET_BITS`` in
+  the first cycle of the check, where the controller takes its own, and Yosys
+  maps the two products onto one multiplier cell. The proof therefore checks
+  the widths, registers, sum and compare of the rule, and takes the multiply
+  itself from Yosys.
 * ``ssn_scan`` assumes that no shift slice arrives inside a capture window or
   within ``SETTLE`` cycles of a start, as the specification's capture-window
   inequality promises, and ``ssn_ctrl`` proves only that the start check
@@ -1690,9 +1777,12 @@ The proofs leave these to the top-level tests:
   within the host contract, and ``ssn_regfile`` takes the controller's
   status, events and ``shadow_load`` as free inputs, so neither proves the
   other side of its interfaces.
-* No proof covers a whole host with its node and scan unit together, so the
-  time from a session's last word to ``done`` rests on the chain of unit
-  proofs above and on the top-level tests.
+* ``ssn_network`` covers whole hosts at its small size only. Its harness
+  connects the units as ``rlb_ssn_top`` does but is not the top, so the top's
+  own connections rest on the bound checkers and the top-level tests. It
+  checks no data bits. Its lemmas read the internal registers of the node,
+  the scan unit and the controller, so a new encoding of them needs a harness
+  edit.
 
 The harnesses share their common parts as modules of ``dv/formal``.
 ``ssn_ctrl`` and ``ssn_done`` share the controller under proof and the
@@ -1703,7 +1793,8 @@ start configuration of one host (``rlb_ssn_formal_phase.sv``,
 ``rlb_ssn_formal_host_shadow.sv``, ``rlb_ssn_formal_host_start.sv``).
 ``ssn_count`` and ``ssn_scan`` also share the scan unit under proof and the
 rules for its slices (``rlb_ssn_formal_scan_unit.sv``,
-``rlb_ssn_formal_slices.sv``).
+``rlb_ssn_formal_slices.sv``). ``ssn_network`` takes the same controller
+and shadow assumptions as ``ssn_ctrl``.
 
 ``ssn_regfile`` and the bound ``rlb_ssn_regfile_checker`` take the same
 register model, ``rtl/ssn/checkers/rlb_ssn_regfile_model.sv``, so the proof
@@ -1732,6 +1823,20 @@ design.
      - run B's bits kept in a slice that run A completes
      - UNKNOWN (induction fails on ``slice_taken``), and a bounded run of
        depth 16 fails ``slice_taken`` with a trace
+   * - ``ssn_stream``
+     - out bits inserted into capture packets (the packet kind left out of
+       run A's insertion decision)
+     - UNKNOWN (induction fails on ``outside_unchanged``), and a bounded run
+       of depth 16 fails ``outside_unchanged`` at step 11
+   * - ``ssn_stream``
+     - the node finishing at the first final unload slice instead of the
+       trailer's
+     - UNKNOWN (induction fails on ``armed_to_trailer``), and a bounded run
+       of depth 16 fails ``armed_to_trailer`` at step 8
+   * - ``ssn_stream``
+     - the trailer's slice handed over as a shift slice
+     - UNKNOWN (induction fails on ``slice_kind``), and a bounded run of
+       depth 16 fails ``slice_kind`` at step 9
    * - ``ssn_ctrl``
      - the overlap compare of the host under test one bit short
      - FAIL, ``start_outcome`` and ``refuse_outcome`` in the base case
@@ -1769,6 +1874,34 @@ design.
    * - ``ssn_regfile``
      - ``pslverr`` raised by a refusal outside a decision cycle
      - FAIL, ``error_rule`` at step 2
+   * - ``ssn_ctrl``
+     - the capture-window product one bit narrower than its two factors
+       (``PRODUCT_WIDTH`` 24 instead of 26)
+     - FAIL, ``refuse_causes`` at step 7 of the two-host task. The same
+       fault passes the former harness, which kept packets under 32 bits
+   * - ``ssn_network``
+     - ``FINISHED`` one cycle late
+     - UNKNOWN (induction fails on ``lemma_finished``), and a bounded run of
+       depth 24 without the lemmas fails ``end_on_time`` at step 19
+   * - ``ssn_network``
+     - a slice handed to the scan unit in the abort cycle still shifts
+     - UNKNOWN (induction fails on ``halted_core`` and
+       ``shift_in_session``), and a bounded run of depth 24 fails both at
+       step 10
+   * - ``ssn_network``
+     - ``scan_en`` and the capture window kept through an abort
+     - FAIL, ``halted_core`` at step 7, and a bounded run of depth 24
+       without the lemmas and ``halted_core`` fails ``capture_in_session`` at
+       step 12
+   * - ``ssn_network``
+     - the last host's ``FINISHED`` left out of the controller's end
+       condition
+     - FAIL, ``end_not_early`` and ``active_until_end`` at step 9 of
+       ``hosts2``
+
+The last three ``ssn_stream`` faults pass a harness that takes the session end
+from the node and ignores the packet kind. All five ``ssn_stream`` faults were
+run against the harness in its present form.
 
 A proof whose induction fails ends in UNKNOWN, which ``make formal`` counts as
 a failure like FAIL. The base case runs only as many steps as the induction
@@ -1789,9 +1922,21 @@ every simulation. The node checker counts the packet position, pattern and
 kind of every word with its own flops from ``ctl.start`` and the marker, so
 ``a_take_rule`` and ``a_outside_unchanged`` follow the specification's
 alignment rule and let a host change only the out bits of its slice in
-shift-type packets. The repeater checker compares each
-hop's ports with its own delay line of ``STAGES`` cycles, at every stage count,
-and also runs in the repeater's unit testbench. The APB checker keeps its own
+shift-type packets. ``a_outside_unchanged`` also requires the out bits of
+shift-type packets 0 to ``S`` to leave as zero. ``a_out_bits_source``
+requires every later out bit to equal the scan unit's ``out_bits``, or
+``out_bits_prev`` in the word that completes its slice when that completion
+starts a shift, as the design's node contract says. ``a_slice_kind`` checks
+the kind and ``last_shift`` of every slice handed over. The repeater checker
+compares each hop's ports with its own delay line of ``STAGES`` cycles, at
+every stage count, and also runs in the repeater's unit testbench. The top
+checker (``rlb_ssn_top_checker``) takes every hop's stage count from the
+top's ``HOP_STAGES`` instead and computes the delays ``D(h)`` of the
+interface specification itself. ``a_host_arrival`` checks that host *h* sees
+every valid and marker ``D(h)`` cycles after the input,
+``a_network_latency`` that ``ssn_out_valid`` follows ``ssn_in_valid`` by
+``NETWORK_LATENCY`` cycles, and ``a_hop_data`` that a valid word crosses each
+hop unchanged in that hop's stage count. The APB checker keeps its own
 model of the decision cycles and its own copy of each access's request, so a
 setup phase in the decision cycle of an open access starts no access for it.
 Each of the 20 properties changed to use that model fired on a deliberate
@@ -1959,9 +2104,76 @@ every assertion that fired and not only the first.
    * - every ``CTRL`` write forwarded as a start
      - abort_phases
      - ``a_command_bits``
+   * - ``FINISHED`` one cycle late
+     - unload_basic
+     - ``a_end_on_time``, ``a_finished_after_trailer``, ``a_scan_en_fall``
+   * - ``FINISHED`` one cycle early
+     - unload_basic
+     - ``a_end_not_early``, ``a_active_until_end``,
+       ``a_finished_after_trailer``, ``a_idle_outside_session``,
+       ``a_scan_en_fall``
+   * - ``ssn_active`` cleared when host 0 finishes
+     - unload_basic
+     - ``a_active_until_end``, ``a_shift_in_session``,
+       ``a_done_all_finished``
+   * - a slice handed to the scan unit in the abort cycle still shifts
+     - abort_sweep
+     - ``a_shift_in_session``, ``a_halted_core``, ``a_abort_core``,
+       ``a_idle_outside_session``, ``a_shift_only_after_slice``,
+       ``a_shift_scan_en``
+   * - ``scan_en`` and the capture window kept through an abort
+     - abort_phases
+     - ``a_capture_in_session``, ``a_halted_core``, ``a_abort_core``,
+       ``a_idle_outside_session``
 
 Of the properties inside a generate loop, ``a_host_staging_model`` and
 ``a_host_shadow_model`` fired for host 1 only in these runs.
+
+The new properties of the node and top checkers, and the zero rule of
+``a_outside_unchanged``, fired on the faults below, with seed 1 and
+``+verilator+error+limit+50``. These are deliberate test bugs, each planted
+without a plusarg in a copy of the RTL under ``build/`` and run once outside
+CI. The node faults ran in the node testbench on the 13-bit bus (bw13).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 22 34
+
+   * - Deliberate test fault
+     - Test
+     - Assertions that fired
+   * - run A of an insertion always from ``out_bits``, never from
+       ``out_bits_prev``
+     - node_stream (bw13)
+     - ``a_out_bits_source``, and ``a_outside_unchanged`` where packet
+       ``S`` took the first sample after the load
+   * - the trailer's slice handed over as a shift slice
+     - node_stream (bw13)
+     - ``a_slice_kind``
+   * - first-load samples passed to the node as out bits (scan unit)
+     - unload_basic and restart_same (small)
+     - ``a_outside_unchanged``
+   * - the hops' stage counts taken in reverse host order, so that
+       ``NETWORK_LATENCY`` stays the same
+     - unload_basic (SoC)
+     - ``a_host_arrival`` (hosts 1 and 3), ``a_hop_data`` (every hop)
+   * - every hop given one stage more than ``HOP_STAGES`` says
+     - unload_basic (small)
+     - ``a_network_latency``, ``a_host_arrival`` (host 1), ``a_hop_data``
+       (both hops)
+
+``a_hop_data`` fired without a fault at one hop of the SoC build while it
+compared the hop's output with ``$past`` of its input, so the top checker
+keeps its own delay line for every hop, as the repeater checker does.
+
+``rlb_ssn_network_checker`` is bound to ``rlb_ssn_top`` and holds the twins
+of ``ssn_network``. It counts the stream bits from word 0 with its own
+counter, finds the stream bit that ends each active host's trailer slice from
+the shadow configuration, and expects ``done`` ``D(h)`` + 5 cycles after the
+word that holds it, for the last host to finish. Its last five rows above ran
+in one copy of the RTL with the checkers of the current tree, with
+``+verilator+error+limit+50``. The same copy without a plusarg passes
+unload_basic, abort_phases and abort_sweep.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~

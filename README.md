@@ -218,8 +218,8 @@ block, and it uses none of the LBIST block's units.
 | Result | Figure | Make target |
 | --- | --- | --- |
 | Reference-model self-test (hand-worked cycle numbers, address orders, backgrounds, MB2 and MB4 cases, 4,500 random fail maps against the search) | 539 of 539 checks pass | `make mbist-model-test` |
-| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 123 of 123 pass | `make mbist-top-test` |
-| Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 823 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
+| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 133 of 133 pass | `make mbist-top-test` |
+| Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 881 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
 | Repair analysis, 10,000 random maps per spare configuration (0 to 2 rows by 0 to 2 IOs, 64-bit and 39-bit words), with all spares good and with faulty spares | 360,000 maps, 80,559 repairable: 0 misses, 0 false claims, 0 solutions above the minimum | `make mbist-unit-test` |
 | Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
 | Intra-word coupling at every bit distance of the 64-bit and 39-bit memories | state coupling missed with the solid background alone and detected with the bit-index backgrounds at every distance | `make mbist-top-test` (`intraword_coupling`) |
@@ -306,14 +306,14 @@ blocks.
 | Result | Figure | Make target |
 | --- | --- | --- |
 | Reference-model self-test (hand-worked sessions at bus width 8 with packets of 10, 9 and 8 bits, every start-check cause, SN1 to SN5 cases, abort, reset, 60 random sessions against a second derivation) | 21 of 21 pass | `make ssn-model-test` |
-| Node against a bit-serial implementation of the stream (bus widths 8, 13, 32 and 64, random packets, slices, gaps, aborts and resets) | 24 of 24 runs pass, over 120,000 packets per bus width; the repeater stages alone at 0, 1 and 2 stages, 9 of 9 runs | `make ssn-unit-test` |
-| Top-level tests against the model, every core-side pin and every out word compared in every cycle (small, SoC, a 13-bit bus with two repeater stages on every hop, a 64-bit bus, 16 hosts on a 64-bit bus; random flop values at start, checkers bound) | 172 of 172 pass | `make ssn-top-test` |
+| Node against a bit-serial implementation of the stream (bus widths 8, 13, 32 and 64, random packets, slices, gaps, aborts, resets in and outside a stream, stray markers) | 48 of 48 runs pass, over 144,000 packets per bus width; the repeater stages alone at 0, 1 and 2 stages, 9 of 9 runs | `make ssn-unit-test` |
+| Top-level tests against the model, every core-side pin and every out word compared in every cycle (small, SoC, a 13-bit bus with two repeater stages on every hop, a 64-bit bus, 16 hosts on a 64-bit bus; random flop values at start, checkers bound) | 180 of 180 pass | `make ssn-top-test` |
 | Bus rate | one word per cycle with no stall; a session of *T* packets takes exactly ceil(*T* · `PACKET_BITS` / bus width) valid words on the small, SoC, 13-bit and 64-bit builds | `make ssn-top-test` (`targets`) |
 | Latency | 9 cycles (small), 19 (SoC), 19 (13-bit bus), 6 (64-bit bus), each equal to `NETWORK_LATENCY`; each host 4 cycles and each repeater stage 1 | `make ssn-top-test` (`targets`) |
 | Shift and capture | exactly (`PATTERNS` + 1) · `SHIFT_LENGTH` shifts per active host; `scan_en` low exactly `SETTLE` cycles before every first capture pulse; at the start check's equality every capture window is exactly `WINDOW` cycles over 40 patterns | `make ssn-top-test` (`targets`, `window_boundary`) |
 | Line and branch coverage of `rtl/ssn` from the top-level tests of all five builds, with the listed exclusions | 653 of 653 lines, 754 of 755 branch arms (target 90% each) | `make test`, then `make coverage` (`ssn-coverage`) |
 | Test-plan cover points | 85 of 85 hit | `make test`, then `make coverage` (`ssn-coverage`) |
-| Formal proofs at small sizes (failing-compare count, repeater and node latency, slice hand-over and untouched bits, shift and capture timeline, start check and abort drain, session end, register file) | 7 of 7 proved unbounded | `make formal` (`ssn_*`) |
+| Formal proofs at small sizes (failing-compare count, repeater and node latency, slice hand-over and untouched bits by packet kind, shift and capture timeline, start check at full field widths and abort drain, session end, register file, and a network of one or two whole hosts: session end, no shift or capture outside a session, abort drain) | 8 of 8 proved unbounded | `make formal` (`ssn_*`) |
 | SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +546.8 ps (slow corner), +723.8 ps between flops; hold between flops +36.7 ps (fast corner); 32,559 cells, 4,961 flops | `make synth-ssn_soc` (outside CI) |
 | Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +559.1 ps (slow corner), +810.6 ps between flops; hold between flops +36.7 ps; 12,389 cells, 2,023 flops | `make synth-ssn_small` (outside CI) |
 | Small and SoC builds' netlists: `compare_basic`, `mixed_modes`, `abort_phases` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control output known after reset from X, and words pass unchanged at idle | `make gate-test-ssn_small`, `make gate-test-ssn_soc` (outside CI) |
