@@ -55,10 +55,13 @@ Weaknesses
        still follows the specified map.
 
    * - APB access across a reset
-     - An access whose setup cycle falls in reset is never completed. The
+     - An access whose setup cycle falls in reset is never completed, and the
        specification requires the APB master to be reset with ``rst_n``.
-       ``top`` reset_det and reset_traffic drive whole transfers inside a
-       reset, and no test covers a transfer that crosses the end of one.
+       ``top`` reset_apb_edge shows the setup of a write, of ``CTRL.START``
+       and of a read in the last cycle of a reset, and follows it with an
+       idle master, the same setup again or another setup in the first cycle
+       after the reset. No test drives the access phase of a setup made in
+       reset, because only a master that breaks that rule would do so.
      - Nothing is written and the block stays responsive. Only a
        master that is not reset with ``rst_n``, against the
        specification, would wait.
@@ -115,13 +118,6 @@ Weaknesses
      - Concerns the demonstration CUT and its fault simulation, not
        the block.
 
-   * - Testbench wait helper
-     - ``wait_until`` returns in the cycle after the one it is given, because
-       it reads the cycle count before the count's update at the same edge.
-       Requests are placed through the APB master's decision cycle and the
-       safety-manager schedule, which are exact.
-     - Testbench only.
-
    * - Zero guard on a load at the top level
      - A zero seed in use is refused by the start check, so the top-level tests
        fire the guard only on ring steps. The cycle in which
@@ -139,11 +135,21 @@ Weaknesses
      - A limit of the model.
 
    * - Start arbitration in the top-level scoreboard
-     - Two deliberate faults, each applied to a copy of the RTL, pass their
-       top-level tests and are caught only by the bound assertions: an APB
+     - Two deliberate faults, each applied to a copy of the RTL, passed their
+       top-level tests and were caught only by the bound assertions: an APB
        start that wins while the block is busy (``top`` start_busy) and a
        second ``ctl.start`` pulse in cycle *B* (``top`` abort_restart).
-       Neither changes anything those tests check.
+       start_busy now places APB starts in the first, an early, a late and
+       the last busy cycle, with every interrupt enabled, the history taking
+       every pattern and the golden changed in staging after *R*. It checks
+       that ``SM_SESSION``, ``SM_MISSED``, ``HIST_COUNT``, the cycle of
+       ``done`` and the result stay those of the running session.
+       abort_restart now also aborts in *R* + 1 to *R* + 4 from either
+       source, so that the clear meets *B* - 1 to *B* + 2, and restarts with
+       a bit-identical signature. The two faults have not been run against
+       the extended tests. Where a second ``ctl.start`` in *B* meets no clear
+       and finds a unit whose state has not moved since the first, the ports
+       cannot show it.
      - A limit of the scoreboard. The bound assertions catch both
        faults in every simulation, and ``make formal-session_start``
        proves the rules.
@@ -161,13 +167,6 @@ Weaknesses
        model does not cover abort, APB or interrupt behaviour; the top-level
        testbench predicts those from the specification.
      - A limit of the model.
-
-   * - Zero guard on a deterministic reload
-     - The branch arm that loads the guard state when the pattern seed copy is
-       zero (``rlb_pattern_gen``) is never run. The start check refuses a zero
-       seed at the top level, and the pattern-generator testbench runs LBIST
-       sessions only. It is the one unhit line or branch of ``make coverage``.
-     - An unreached branch. ``make formal-ring_nonzero`` covers it.
 
 SRAM BIST engine
 ----------------

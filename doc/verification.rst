@@ -352,6 +352,11 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
    * - Abort in mid-shift, then a restart with a bit-identical signature
      - ``abort_restart``, ``det_abort``
      - small, small300, large, small1
+   * - Abort requested in *R* + 1 to *R* + 4 by either source, so that the
+       clear meets *B* - 1 to *B* + 2, with ``STATUS`` and ``IRQ_STATUS``
+       after it, then a restart with a bit-identical signature
+     - ``abort_restart``
+     - small, small300, large
    * - Signature and history reads while a session runs
      - ``sig_read_live``, ``hist_read_live``
      - small, large, large8, small1
@@ -366,6 +371,12 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
        and the first idle one
      - ``start_busy``, ``plan_collisions``
      - small, small1
+   * - An APB start in the first, an early, a late and the last busy cycle,
+       with every interrupt enabled, the history on and the golden changed in
+       staging after *R*. ``SM_SESSION``, ``SM_MISSED``, ``HIST_COUNT``, the
+       cycle of ``done`` and the result stay those of the running session
+     - ``start_busy``
+     - small
    * - A start under ``LOCK``
      - ``lock``, ``infield``
      - small
@@ -373,6 +384,12 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
        last busy cycle and the first idle one
      - ``start_busy``, ``request_rules``, ``plan_collisions``
      - small, small1, large
+   * - An APB setup in the last cycle of a reset (a write, ``CTRL.START`` and
+       a read), followed by an idle master, the same setup again or another
+       setup in the first cycle after the reset. The setup made in reset is
+       never performed, and the one after it is decided in the next cycle
+     - ``reset_apb_edge``
+     - small, large
    * - Each ``CFG_ERROR`` cause alone in a refused start
      - ``plan_cfg_causes``
      - small, small1
@@ -399,13 +416,21 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
        and the cycle of its pulse
      - ``pg_zero_guard`` (unit testbench)
      - all pattern-generator builds
+   * - The zero guard on a deterministic reload from a zero seed copy, after
+       the sync event and at every later pattern, at N = 1 and N = 8, with
+       ``ps_data`` from the guard state checked against the model. Where
+       ``PRPG_WIDTH`` is below ``DECOMP_WIDTH``, a seed that is zero only in
+       its low ``PRPG_WIDTH`` bits is not guarded
+     - ``pg_det_zero_seed`` (unit testbench)
+     - all pattern-generator builds
    * - The history filling to 64 entries and setting ``HIST_FULL``
      - ``history``
      - small, large8, small1
 
 A zero seed in use is refused by the start check, so at the top level the zero
-guard can only fire on a ring step. Its firing on a load is checked in the
-pattern-generator testbench, which drives the seed port directly.
+guard can only fire on a ring step. Its firing on a load, in LBIST mode and on a
+deterministic reload, is checked in the pattern-generator testbench, which
+drives the seed port directly.
 
 Mutation testing
 ----------------

@@ -42,7 +42,10 @@
       int steps = det_warmup + det_length;
       int positions = build.num_chains * det_length;
       for (int attempt = 0; attempt < 8; attempt++) begin
-        int percent = int'($urandom_range(pad_care_max, pad_care_min));
+        // Halve the care range after each refusal. At a short warm-up the first pulses see few
+        // channel bits, so a dense cube there often cannot encode.
+        int top = pad_care_min + ((pad_care_max - pad_care_min) >> attempt);
+        int percent = int'($urandom_range(top, pad_care_min));
         int count = build.num_channels * steps * percent / 100;
         int result;
         bit [2047:0] masks[int];

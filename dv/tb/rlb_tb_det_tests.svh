@@ -300,8 +300,9 @@ class rlb_tb_det_tests extends rlb_tb_mask_tests;
       end
     endcase
 
-    // Keep the request in the future, as the wait above can end a cycle late
-    if (abort_cycle < vif.cycle + 2) abort_cycle = vif.cycle + 2;
+    // Place the request where the port can still take it: an sm_abort from this cycle on, an
+    // APB decision from the next
+    if (abort_cycle < vif.cycle + longint'(!by_sm)) abort_cycle = vif.cycle + longint'(!by_sm);
     if (point == "sync" && pad_sync_at <= abort_cycle + 2) begin
       pad_sync_at = abort_cycle + 3 + longint'($urandom_range(20));
     end

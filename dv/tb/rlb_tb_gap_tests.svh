@@ -482,3 +482,112 @@
       note($sformatf("mask read in the first cycle after the reset returns 0x%08h", value));
     end
   endtask
+
+  // A setup phase in the last cycle of a reset, then in the first cycle after it the master
+  // idle, the same setup again, or the setup of another transfer. The master is reset with
+  // rst_n, so it never drives the access phase of the setup that it showed in reset.
+  task reset_edge_case(string kind, string follow);
+    int cycles = int'($urandom_range(4, 1));
+    longint from_cycle;
+    longint first_after;
+    bit [15:0] stray_addr;
+    bit [15:0] other_addr;
+    bit [31:0] stray_data = $urandom;
+    bit [31:0] other_data = $urandom;
+    bit stray_write = (kind != "read");
+    bit [31:0] value;
+    bit slverr;
+
+    // Pick the stray transfer and the one that follows it
+    case (kind)
+      "write": begin
+        stray_addr = ADDR_GOLDEN_LO;
+        other_addr = ADDR_GOLDEN_HI;
+      end
+      "start": begin
+        stray_addr = ADDR_CTRL;
+        stray_data = 32'h1;
+        other_addr = ADDR_IRQ_ENABLE;
+        other_data &= 32'h7F;
+      end
+      default: begin
+        stray_addr = ADDR_ID;
+        other_addr = ADDR_BUILD0;
+      end
+    endcase
+
+    // Plan the reset and the stray setup in its last cycle
+    from_cycle = vif.cycle + 3;
+    first_after = from_cycle + longint'(cycles);
+    reset_pulse(from_cycle, cycles);
+    reset_edge_setup(first_after - 1, stray_addr, stray_write, stray_data);
+    note($sformatf("reset in cycles %0d to %0d, %s setup of 0x%03h in its last cycle, then %s",
+                   from_cycle, first_after - 1, kind, stray_addr, follow));
+
+    // Follow in the first cycle after the reset
+    case (follow)
+      "again": begin
+        if (stray_write) apb_write(stray_addr, stray_data, 4'hF, first_after + 1, slverr);
+        else read(stray_addr, value, first_after + 1);
+        if (slverr) fail("the transfer set up again after the reset was refused");
+      end
+      "other": begin
+        if (stray_write) apb_write(other_addr, other_data, 4'hF, first_after + 1, slverr);
+        else read(other_addr, value, first_after + 1);
+        if (slverr) fail("the transfer set up in the first cycle after the reset was refused");
+      end
+      default: wait_until(first_after + 2);
+    endcase
+
+    // Wait past any cycle B, then check the registers
+    wait_until(first_after + 8);
+    case (kind)
+      "write": begin
+        read(ADDR_GOLDEN_LO, value);
+        if (value != ((follow == "again") ? stray_data : 0)) begin
+          fail($sformatf("GOLDEN_LO 0x%08h after a write set up in reset, then %s", value,
+                         follow));
+        end
+        read(ADDR_GOLDEN_HI, value);
+        if (value != ((follow == "other") ? other_data : 0)) begin
+          fail($sformatf("GOLDEN_HI 0x%08h after the write set up after the reset", value));
+        end
+      end
+      "start": begin
+        read(ADDR_IRQ_ENABLE, value);
+        if (value != ((follow == "other") ? other_data : 0)) begin
+          fail($sformatf("IRQ_ENABLE 0x%02h after the write set up after the reset", value));
+        end
+        if (follow == "again") begin
+          if (!sess_valid || sess_r != first_after + 1) begin
+            fail("CTRL.START set up again after the reset did not request in its decision cycle");
+          end
+          wait_session_end();
+          require_refused(32'h00F, "start set up again after the reset");
+        end else if (sess_valid) begin
+          fail("CTRL.START set up in reset started a session");
+        end
+      end
+      default: ;
+    endcase
+    read(ADDR_STATUS, value);
+    read(ADDR_CFG_ERROR, value);
+    read(ADDR_IRQ_STATUS, value);
+  endtask
+
+  // APB transfers that cross the end of a reset, then a session that passes against the model
+  task test_reset_apb_edge();
+    session_cfg_t cfg = default_cfg();
+    string kinds[$];
+    string follows[$];
+    kinds = '{"write", "start", "read"};
+    follows = '{"idle", "again", "other"};
+    foreach (kinds[k]) foreach (follows[f]) reset_edge_case(kinds[k], follows[f]);
+
+    note("session after the resets matches the model, then passes against it");
+    cfg.pattern_count = 2;
+    run_session(cfg);
+    cfg.golden = final_signature;
+    run_session(cfg, 1);
+    require_result(1, "session after the resets at the end of a transfer");
+  endtask

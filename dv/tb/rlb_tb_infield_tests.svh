@@ -533,6 +533,7 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
       "busy_start": test_busy_start();
       "reset_traffic": test_reset_traffic();
       "reset_mask_wait": test_reset_mask_wait();
+      "reset_apb_edge": test_reset_apb_edge();
       default: run_cover_test(test, found);
     endcase
   endtask

@@ -142,9 +142,10 @@ package rlb_tb_pkg;
     bit sm_abort_at[longint];
     bit reset_at[longint];
 
-    // APB writes driven in reset, by the cycle of their setup phase
+    // APB writes driven in reset, by the cycle of their setup phase, and the setups of reads
     bit [15:0] reset_write_addr[longint];
     bit [31:0] reset_write_data[longint];
+    bit reset_read_at[longint];
 
     // Register mirror
     bit [31:0] staging[64];
@@ -891,7 +892,7 @@ package rlb_tb_pkg;
         vif.penable = reset_write_addr.exists(c - 1);
         if (reset_write_addr.exists(c)) begin
           vif.paddr = reset_write_addr[c];
-          vif.pwrite = 1;
+          vif.pwrite = !reset_read_at.exists(c);
           vif.pwdata = reset_write_data[c];
           vif.pstrb = 4'hF;
         end
@@ -976,9 +977,13 @@ package rlb_tb_pkg;
       #1;
     endtask
 
+    // Step one edge at a time and read the count after it, because the count updates at the
+    // edge that the wait resumes on
     task wait_until(longint target);
-      while (vif.cycle < target) @(posedge vif.clk);
-      #1;
+      while (vif.cycle < target) begin
+        @(posedge vif.clk);
+        #1;
+      end
     endtask
 
     // Queue an APB transfer and wait for it
@@ -1037,6 +1042,19 @@ package rlb_tb_pkg;
       end
       reset_write_addr[setup_cycle] = addr;
       reset_write_data[setup_cycle] = data;
+    endfunction
+
+    // Plan a setup phase in the last cycle of a reset. A master that is reset with rst_n never
+    // drives the access phase of such a setup, so the bus shows it for this one cycle only.
+    function void reset_edge_setup(longint setup_cycle, bit [15:0] addr, bit write_access,
+                                   bit [31:0] data);
+      if (!reset_at.exists(setup_cycle) || reset_at.exists(setup_cycle + 1)) begin
+        fail($sformatf("setup planned in cycle %0d is not in the last cycle of a reset",
+                       setup_cycle));
+      end
+      reset_write_addr[setup_cycle] = addr;
+      reset_write_data[setup_cycle] = data;
+      if (!write_access) reset_read_at[setup_cycle] = 1;
     endfunction
 
     `include "rlb_tb_mask_env.svh"

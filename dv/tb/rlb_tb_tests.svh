@@ -296,11 +296,58 @@ class rlb_tb_tests extends rlb_tb_env;
     note($sformatf("restart after abort %s gives the reference_signature signature", point));
   endtask
 
+  // Abort requested in R + 1 to R + 4, so that the clear meets B - 1 to B + 2, then a restart.
+  // The start and the abort come from different sources, so they can be one cycle apart.
+  task early_abort_and_restart(session_cfg_t cfg, int offset, bit by_sm,
+                               bit [63:0] reference_signature);
+    longint request;
+    longint abort_cycle;
+    bit [31:0] status;
+    bit [31:0] irq;
+    bit slverr;
+    program_cfg(cfg);
+    write(ADDR_IRQ_STATUS, 32'h7F);
+    request = vif.cycle + 4;
+    abort_cycle = request + longint'(offset);
+    if (by_sm) note($sformatf("APB start in %0d, sm_abort in R + %0d", request, offset));
+    else note($sformatf("sm_start in %0d, APB abort in R + %0d", request, offset));
+    if (by_sm) begin
+      fork
+        apb_write(ADDR_CTRL, 32'h1, 4'hF, request, slverr);
+      join_none
+      sm_abort_pulse(abort_cycle);
+    end else begin
+      sm_start_pulse(request);
+      fork
+        apb_write(ADDR_CTRL, 32'h2, 4'hF, abort_cycle, slverr);
+      join_none
+    end
+
+    // Check the flags after the abort
+    wait_until(abort_cycle + 8);
+    if (sess_r != request || !sess_aborted || sess_q != abort_cycle) begin
+      fail($sformatf("abort in R + %0d was not predicted to act in its own cycle", offset));
+    end
+    read(ADDR_STATUS, status);
+    read(ADDR_IRQ_STATUS, irq);
+    if (!status[ST_ABORTED] || status[ST_BUSY] || status[ST_DONE] || status[ST_FAIL] ||
+        !irq[IRQ_ABORT] || irq[IRQ_DONE]) begin
+      fail($sformatf("abort in R + %0d: STATUS 0x%03h IRQ_STATUS 0x%02h", offset, status, irq));
+    end
+    read_results();
+    run_session(cfg);
+    if (read_signature != reference_signature) begin
+      fail($sformatf("restart after an abort in R + %0d: signature 0x%016h, reference 0x%016h",
+                     offset, read_signature, reference_signature));
+    end
+  endtask
+
   task test_abort_restart();
     session_cfg_t cfg = default_cfg();
     bit [63:0] reference_signature;
     string points[$];
     points = '{"shift", "settle", "capture", "unload", "before_done"};
+    write(ADDR_IRQ_ENABLE, 32'h7F);
     cfg.settle = 4;
     cfg.pulses = 2;
     cfg.domain_en = int'(domain_mask()) & ~(1 << (build.num_domains - 1));
@@ -316,6 +363,10 @@ class rlb_tb_tests extends rlb_tb_env;
     foreach (points[p]) begin
       abort_and_restart(cfg, points[p], 1'(p % 2), reference_signature);
       abort_and_restart(cfg, points[p], 1'((p + 1) % 2), reference_signature);
+    end
+    for (int offset = 1; offset <= 4; offset++) begin
+      early_abort_and_restart(cfg, offset, 1'(offset % 2), reference_signature);
+      early_abort_and_restart(cfg, offset, 1'((offset + 1) % 2), reference_signature);
     end
   endtask
 
@@ -352,6 +403,83 @@ class rlb_tb_tests extends rlb_tb_env;
     cfg.golden = final_signature;
     run_session(cfg, 1);
     require_result(1, "session after reset");
+  endtask
+
+  // APB start arbitrated while busy. Enabled interrupts, the history and a golden changed in
+  // staging after R make a second shadow load or a cleared flag visible.
+  task busy_apb_start_case(session_cfg_t cfg, bit first_by_sm, string place, bit missed_sm);
+    longint request;
+    longint decision;
+    longint snapshot;
+    bit [31:0] value;
+    bit slverr;
+    string source = "APB";
+    if (first_by_sm) source = "sm_start";
+    note($sformatf("APB start at the %s point of the busy window, session started by %s", place,
+                   source));
+    if (missed_sm) note("an sm_start is missed before the APB start");
+    write(ADDR_IRQ_STATUS, 32'h7F);
+    write(ADDR_IRQ_ENABLE, 32'h7F);
+    program_cfg(cfg);
+    write(ADDR_HISTORY_CFG, 32'h100);
+
+    // Start, and change the golden in staging in the first cycle that the port allows
+    if (first_by_sm) begin
+      request = vif.cycle + 4;
+      sm_start_pulse(request);
+      if (place == "first") begin
+        fork
+          apb_write(ADDR_CTRL, 32'h1, 4'hF, request + 1, slverr);
+        join_none
+      end else begin
+        apb_write(ADDR_GOLDEN_LO, ~cfg.golden[31:0], 4'hF, request + 1, slverr);
+      end
+    end else begin
+      start_apb(request);
+      apb_write(ADDR_GOLDEN_LO, ~cfg.golden[31:0], 4'hF, -1, slverr);
+    end
+    wait_until(request + 3);
+    if (sess_r != request || !sess_accepted) fail("the first start did not begin a session");
+
+    // Miss an sm_start early in the session, then place the APB start
+    snapshot = sess_b + rlb_model_last_pulse(1) + longint'(unload_latency);
+    if (missed_sm) sm_start_pulse(sess_b + 4);
+    case (place)
+      "first": decision = request + 1;
+      "early": decision = sess_b + 8;
+      "late": decision = snapshot + 2;
+      default: decision = sess_e - 2;
+    endcase
+    if (place != "first") apb_write(ADDR_CTRL, 32'h1, 4'hF, decision, slverr);
+    else wait_until(decision + 2);
+    note($sformatf("APB start decided in cycle %0d, arbitrated while busy", decision));
+
+    // Read what a winning start would clear
+    read(ADDR_STATUS, value);
+    if (value[ST_SM_SESSION] != first_by_sm) fail("STATUS.SM_SESSION changed by a start while busy");
+    read(ADDR_HIST_COUNT, value);
+    read(ADDR_IRQ_STATUS, value);
+    if (!value[IRQ_START_IGNORED]) fail("IRQ_STATUS.START_IGNORED not set by a start while busy");
+    read(ADDR_CFG_ERROR, value);
+
+    // Check the session's own result
+    wait_session_end();
+    read_results();
+    if (sess_r != request) fail("the start while busy began a session");
+    require_result(!missed_sm, "session with an APB start while busy");
+    read(ADDR_STATUS, value);
+    if (!value[ST_SIG_MATCH] || value[ST_SM_SESSION] != first_by_sm ||
+        value[ST_SM_MISSED] != missed_sm) begin
+      fail($sformatf("STATUS 0x%03h after a session with an APB start while busy", value));
+    end
+    read(ADDR_HIST_COUNT, value);
+    if (value != 32'(cfg.pattern_count)) begin
+      fail($sformatf("HIST_COUNT %0d after %0d patterns with an APB start while busy", value,
+                     cfg.pattern_count));
+    end
+    write(ADDR_GOLDEN_LO, cfg.golden[31:0]);
+    write(ADDR_HISTORY_CFG, 32'h0);
+    write(ADDR_IRQ_ENABLE, 32'h0);
   endtask
 
   // Starts that meet a busy block or each other
@@ -408,6 +536,16 @@ class rlb_tb_tests extends rlb_tb_env;
     wait_session_end();
     read_results();
     require_result(1, "session started in cycle E");
+
+    note("APB starts while busy leave the flags, history, shadow and result of the session");
+    cfg.pattern_count = 3;
+    run_session(cfg);
+    cfg.golden = final_signature;
+    busy_apb_start_case(cfg, 1, "first", 0);
+    busy_apb_start_case(cfg, 1, "early", 0);
+    busy_apb_start_case(cfg, 1, "late", 0);
+    busy_apb_start_case(cfg, 0, "late", 1);
+    busy_apb_start_case(cfg, 0, "last", 0);
   endtask
 
   // Writes and starts that meet around the request cycle

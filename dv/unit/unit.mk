@@ -17,7 +17,7 @@ PARAMS_pattern_large := 1024 16 64 64 32 16
 PARAMS_pattern_w16 := 2048 32 16 16 32 3
 PARAMS_pattern_g1 := 16 1 17 64 1 1
 PATTERN_TESTS := pg_poly pg_weight pg_low_toggle pg_reseed pg_clear pg_reset pg_zero_guard \
-  pg_random
+  pg_det_zero_seed pg_random
 PATTERN_SOURCES := $(UNIT_SHARED) rtl/rlb_pattern_gen.sv $(call unit_checkers,pattern) \
   $(MODEL_PKG) $(UNIT_DIR)/pattern_gen/tb_pattern_gen.sv
 

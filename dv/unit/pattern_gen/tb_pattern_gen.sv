@@ -45,6 +45,7 @@ module tb_pattern_gen #(
     logic shift_adv;
     logic first_adv;
     logic last_adv;
+    logic capture_arm;
     logic [15:0] phase;
     logic [15:0] pulse;
   } drive_t;
@@ -83,7 +84,6 @@ module tb_pattern_gen #(
   assign cfg_bus.shadow_load = 1'b0;
   assign ctl_bus.shift_go = 1'b0;
   assign ctl_bus.unload_en = 1'b0;
-  assign ctl_bus.capture_arm = 1'b0;
   assign ctl_bus.shift_ready = 1'b0;
   assign scan_bus.so_data = '0;
   assign scan_bus.so_valid = 1'b0;
@@ -148,6 +148,7 @@ module tb_pattern_gen #(
   pattern_cfg_t active_cfg;
   bit chan_forced;
   logic [NUM_CHANNELS-1:0] chan_word;
+  bit det_checking;
 
   function automatic bit zero_entry(int entry);
     if (entry >= SEED_ENTRIES) return 0;
@@ -167,6 +168,7 @@ module tb_pattern_gen #(
     scan_bus.shift_adv = d.shift_adv;
     scan_bus.first_adv = d.first_adv;
     scan_bus.last_adv = d.last_adv;
+    ctl_bus.capture_arm = d.capture_arm;
     chan_in = chan_forced ? chan_word : NUM_CHANNELS'({$urandom, $urandom});
 
     // A zero entry reaches seed_data in the next cycle, whose closing edge loads 1 instead, and
@@ -176,7 +178,10 @@ module tb_pattern_gen #(
       guard_due.push_back(cycle + 2);
     #1;
     check_guard();
-    if (d.shift_adv && !d.reset && !d.clear) check_pulse(int'(d.phase), int'(d.pulse));
+    if (d.shift_adv && !d.reset && !d.clear) begin
+      if (det_checking) check_det_pulse(int'(d.phase), int'(d.pulse));
+      else check_pulse(int'(d.phase), int'(d.pulse));
+    end
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST FAILED %s: cycle watchdog at %0d", test_name, cycle);
       $fatal(1);
@@ -253,6 +258,22 @@ module tb_pattern_gen #(
     if (prpg_state == 0) prpg_state = 1;
     pulses_checked++;
   endtask
+
+  // Check ps_data and hold of one deterministic shift_adv against the model's trajectory
+  function automatic void check_det_pulse(int phase, int pulse);
+    // The model vector is MODEL_MAX_CHAINS wide
+    /* verilator lint_off UNUSEDSIGNAL */
+    model_vector_t expected;
+    /* verilator lint_on UNUSEDSIGNAL */
+    void'(rlb_model_det_pulse(phase, pulse, expected));
+    if (scan_bus.ps_data !== expected[NUM_CHAINS-1:0])
+      report($sformatf("deterministic phase %0d pulse %0d: ps_data expected %h seen %h", phase,
+                       pulse, expected[NUM_CHAINS-1:0], scan_bus.ps_data));
+    if (scan_bus.hold !== '0)
+      report($sformatf("deterministic phase %0d pulse %0d: hold %h, expected zero", phase, pulse,
+                       scan_bus.hold));
+    pulses_checked++;
+  endfunction
 
   // Load the shadow configuration and tell the model
   task automatic set_cfg(pattern_cfg_t c, int length, int patterns);
@@ -422,6 +443,155 @@ module tb_pattern_gen #(
       report($sformatf("deterministic zero step in cycle %0d not guarded", guard_due[0]));
       guard_due.delete();
     end
+  endtask
+
+  // Seed entry 0 of a deterministic session
+  localparam int SEED_RANDOM = 0;
+  localparam int SEED_ZERO = 1;
+  localparam int SEED_ZERO_LOW = 2;
+
+  // Play one deterministic session on the step schedule of the unit contract, with offsets
+  // from the start cycle B - 1. A load or step that would leave the ring zero expects the
+  // state 1 and a zero_guard pulse in the next cycle.
+  task automatic run_det_session(int shift_div, int warmup, int length, int patterns,
+                                 int sync_delay, int seed_kind);
+    rlb_pkg::session_cfg_t s;
+    logic [$bits(rlb_pkg::session_cfg_t)-1:0] noise;
+    drive_t plan[$];
+    logic [NUM_CHANNELS-1:0] chan_plan[$];
+    longint guard_at[$];
+    drive_t empty = '0;
+    int n = shift_div + 1;
+    int pulses = $urandom % 4;
+    int window = pulses + 1;
+    int settle = 1 + ($urandom % 8);
+    int poly = $urandom % 4;
+    int expected_guards;
+    longint sync;
+    longint first;
+    longint last;
+    longint sync_ready_at;
+    longint start_cycle;
+    longint unsigned seed;
+    longint unsigned state;
+
+    // Raise SETTLE until the warm-up fits in SETTLE + C
+    if ((warmup - 1) * n > settle + window) settle = (warmup - 1) * n - window;
+    for (int i = 0; i < $bits(noise); i++) noise[i] = 1'($urandom);
+    s = rlb_pkg::session_cfg_t'(noise);
+    s.mode = rlb_pkg::MODE_DETERMINISTIC;
+    s.prpg_poly = 2'(poly);
+    s.reseed_en = 1'b0;
+    s.shift_div = 3'(shift_div);
+    s.settle = 8'(settle);
+    s.pulses = 2'(pulses);
+    s.stagger = 1'b0;
+    s.shift_length = 13'(length);
+    s.pattern_count = 25'(patterns);
+    s.warmup = 7'(warmup);
+    cfg_bus.cfg = s;
+    rlb_model_set_config(1, poly, 0, 0, 0, shift_div, settle, int'(s.domain_en), pulses, 0, 0,
+                         length, patterns, 1, 1, 0, 0, 0, 64'd0);
+    rlb_model_set_warmup(warmup);
+    rlb_model_clear_channels();
+
+    // Seed entry 0: random, all zero, or zero in the LBIST bits only
+    random_seeds();
+    seed = 64'(seed_table[0]);
+    if (seed_kind == SEED_ZERO) seed = 0;
+    if (seed_kind == SEED_ZERO_LOW) seed &= ~PRPG_MASK;
+    set_seed(0, seed);
+    $display(
+        "deterministic session: poly %0d N %0d W %0d L %0d P %0d SETTLE %0d C %0d sync B+%0d seed %h",
+             poly, n, warmup, length, patterns, settle, window, sync_delay + 1, seed);
+
+    // Start with the seed load, and hold chan_in[0] low until it rises in Y
+    sync = 2 + longint'(sync_delay);
+    first = sync + longint'((warmup + 1) * n + 4);
+    sync_ready_at = first - 3;
+    plan.push_back(empty);
+    plan[0].start = 1'b1;
+    plan[0].seed_load = 1'b1;
+    plan[0].seed_index = '0;
+
+    // Random channel data, with the sync rise in Y
+    last = first;
+    for (int p = 0; p <= patterns; p++) begin
+      last += longint'((length - 1) * n);
+      if (p < patterns) last += longint'(settle + window + n + 4);
+    end
+    for (longint t = 0; t <= last + 8; t++) begin
+      logic [NUM_CHANNELS-1:0] word = NUM_CHANNELS'({$urandom, $urandom});
+      if (t < sync) word[0] = 1'b0;
+      if (t == sync) word[0] = 1'b1;
+      chan_plan.push_back(word);
+      if (t > 0) plan.push_back(empty);
+    end
+
+    // Load the ring from the seed copy in Y + 1 and in every T of a captured phase
+    for (int p = 0; p <= patterns; p++) begin
+      longint final_pulse = first + longint'((length - 1) * n);
+      state = seed;
+      if (state == 0) begin
+        state = 1;
+        guard_at.push_back((p == 0) ? sync + 2 : first - longint'(settle + window + n + 4) + 1);
+      end
+
+      // Step n samples chan_in in F + (n - W - 1)·N - 4 and updates the ring one cycle later
+      for (int step = 1; step <= warmup + length; step++) begin
+        longint sample = first + longint'((step - warmup - 1) * n) - 4;
+        rlb_model_set_channels(p, step, int'(chan_plan[sample]));
+        state = longint'(rlb_model_det_step(state, int'(chan_plan[sample])));
+        if (state == 0) begin
+          state = 1;
+          guard_at.push_back(sample + 2);
+        end
+      end
+
+      // Shift strobes, the hold-select step after the last, and capture_arm before SP
+      for (int k = 0; k < length; k++) begin
+        longint t = first + longint'(k * n) - 1;
+        plan[t].shift_adv = 1'b1;
+        plan[t].first_adv = (k == 0);
+        plan[t].last_adv = (k == length - 1);
+        plan[t].phase = 16'(p);
+        plan[t].pulse = 16'(k);
+      end
+      plan[final_pulse].pattern_step = 1'b1;
+      if (p < patterns)
+        for (longint t = first - 2; t < final_pulse; t++) plan[t].capture_arm = 1'b1;
+      first = final_pulse + longint'(settle + window + n + 4);
+    end
+    expected_guards = guard_at.size();
+    guard_at.sort();
+
+    // Let the local copies of the configuration settle, then run the plan
+    idle(6);
+    start_cycle = cycle + 1;
+    foreach (guard_at[i]) guard_due.push_back(start_cycle + guard_at[i]);
+    guard_pulses = 0;
+    det_checking = 1;
+    chan_forced = 1;
+    rlb_model_start();
+    foreach (plan[i]) begin
+      chan_word = chan_plan[i];
+      drive(plan[i]);
+      if (cycle != start_cycle + i) report("deterministic plan out of step with the clock");
+      if (ctl_bus.sync_ready !== 1'(longint'(i) == sync_ready_at))
+        report($sformatf("sync_ready %0d at offset %0d, expected only at F0 - 3 = %0d",
+                         ctl_bus.sync_ready, i, sync_ready_at));
+    end
+    chan_forced = 0;
+    det_checking = 0;
+    if (guard_due.size() > 0) begin
+      report($sformatf("deterministic session ended with %0d guarded edges not seen",
+                       guard_due.size()));
+      guard_due.delete();
+    end
+    if (guard_pulses != expected_guards)
+      report($sformatf("deterministic session: %0d zero_guard pulses, expected %0d", guard_pulses,
+                       expected_guards));
+    $display("  %0d zero_guard pulses, %0d expected", guard_pulses, expected_guards);
   endtask
 
   task automatic idle(int cycles);
@@ -621,6 +791,22 @@ module tb_pattern_gen #(
         random_seeds();
         run_session(c, 1 + ($urandom % 20), 2);
       end
+      "pg_det_zero_seed": begin
+        // Seed kinds in order: random, all zero, zero in the LBIST bits only
+        for (int kind = SEED_RANDOM; kind <= SEED_ZERO_LOW; kind++) begin
+          if (kind == SEED_ZERO_LOW && PRPG_WIDTH == DECOMP_WIDTH) continue;
+          for (int shift_div = 0; shift_div < 8; shift_div += 7) begin
+            run_det_session(shift_div, 0, 1 + ($urandom % 6), 2, 0, kind);
+            run_det_session(shift_div, 1 + ($urandom % 12), 1 + ($urandom % 6), 2, $urandom % 6,
+                            kind);
+          end
+        end
+
+        // An LBIST session after the deterministic ones
+        c = random_cfg();
+        random_seeds();
+        run_session(c, 1 + ($urandom % 20), 2);
+      end
       "pg_random": begin
         if (!$value$plusargs("SESSIONS=%d", sessions)) sessions = 100;
         for (int i = 0; i < sessions; i++) begin
@@ -650,6 +836,7 @@ module tb_pattern_gen #(
     guard_pulses = 0;
     chan_forced = 0;
     chan_word = '0;
+    det_checking = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "pg_random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -669,6 +856,7 @@ module tb_pattern_gen #(
     ctl_bus.seed_load = 1'b0;
     ctl_bus.seed_index = '0;
     ctl_bus.pattern_step = 1'b0;
+    ctl_bus.capture_arm = 1'b0;
     scan_bus.shift_adv = 1'b0;
     scan_bus.first_adv = 1'b0;
     scan_bus.last_adv = 1'b0;
