@@ -106,8 +106,11 @@ coverage data that the test runs of the last `make test` left for each block.
 In `make ci` every check is a make job of its own, and the jobs run side by
 side on every core (`nproc`, or `CI_JOBS=N`). The longest builds start first,
 each test starts as soon as its build is done, and `make coverage` follows the
-tests. `.ci/run` installs the Python packages into a virtual environment under
-`build/` and calls `make ci`. `make synth` and `make pnr` (outside CI) need the
+tests. `make ci` deletes the precompiled headers of each finished Verilator
+build, which would otherwise take about 8 GB of disk. `.ci/run` stops at once
+when the disk holds less than 6 GB free (`CI_DISK_GB`), installs the Python
+packages at fixed versions into a virtual environment under `build/` and calls
+`make ci`. `make synth` and `make pnr` (outside CI) need the
 OpenROAD flow scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs
 Icarus Verilog and the netlists of the `make synth-<build>` target of each
 build it checks.
