@@ -1369,7 +1369,7 @@ every count and ``build/coverage/ssn/unhit.txt`` every unhit line and arm.
 The node and repeater testbenches are built without coverage and leave no
 data. The top-level runs alone reach every line and branch of
 ``rlb_ssn_node`` and ``rlb_ssn_hop``, and instrumented builds of the seven unit
-configurations with their 120,000-packet runs would lengthen CI.
+configurations with their 144,000-packet runs would lengthen CI.
 
 The three exclusions cover code that cannot run in the block:
 
@@ -1417,7 +1417,7 @@ Measured by ``make ssn-top-test`` followed by ``make ssn-coverage``, which
 Continuous assignments without a conditional operator have no count, so
 ``rlb_ssn_host`` and ``rlb_ssn_top`` have no records, and the line figure
 covers procedural code and conditional assignments only. Every one of the 85
-cover points is hit, from the 172 runs of the list that are not marked
+cover points is hit, from the 180 runs of the list that are not marked
 ``known``. The one unhit branch arm is the hold of the failing-compare
 count at 0xFFFF_FFFF (the ``else`` of ``if (fail_count_q != '1)``), which
 needs 2\ :sup:`32` failing compares. ``make formal-ssn_count`` proves it
