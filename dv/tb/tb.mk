@@ -77,10 +77,13 @@ top-build: $(addprefix build/tb_,$(addsuffix /Vtb_top,$(TB_BUILDS)))
 
 $(addprefix tb-build-,$(TB_BUILDS)): tb-build-%: build/tb_%/Vtb_top
 
+# Bound checkers, which a run against a planted fault can leave out
+TB_CHECKERS ?= -f rtl/checkers/rlb_checkers.f
+
 build/tb_%/Vtb_top: $(TB_DEPS)
 	@mkdir -p build/tb_$*
 	timeout 900 $(VERILATOR) $(TB_VFLAGS) $(COVERAGE_VFLAGS) $(TB_CFLAGS_$*) $(TB_PARAMS_$*) \
-	  -f rtl/checkers/rlb_checkers.f \
+	  $(TB_CHECKERS) \
 	  $(MODEL_PKG) $(TB_SOURCES) $(abspath $(MODEL_LIB)) $(HEADER_LIB) --Mdir build/tb_$* -o Vtb_top \
 	  >build/tb_$*/build.log 2>&1 || (tail -n 30 build/tb_$*/build.log; exit 1)
 	@! grep '%Warning[^:]*: \($(TB_DIR)\|dv/cut\|$(HEADER_DIR)\)/' build/tb_$*/build.log
