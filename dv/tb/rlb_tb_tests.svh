@@ -342,9 +342,14 @@ class rlb_tb_tests extends rlb_tb_env;
     end
   endtask
 
+  // The early aborts take the shift rates N of 2, 3 and 8 in turn from a seeded start, and
+  // each restart is compared with the reference session of its own N. A second start in B
+  // shows at the ports only as a late first shift pulse, which needs N above 1.
   task test_abort_restart();
     session_cfg_t cfg = default_cfg();
-    bit [63:0] reference_signature;
+    int rates[4] = '{1, 2, 3, 8};
+    bit [63:0] reference_signature[4];
+    int rate = 1 + int'($urandom_range(2));
     string points[$];
     points = '{"shift", "settle", "capture", "unload", "before_done"};
     write(ADDR_IRQ_ENABLE, 32'h7F);
@@ -355,18 +360,33 @@ class rlb_tb_tests extends rlb_tb_env;
     cfg.low_toggle = $urandom & 32'(width_mask(build.num_groups));
     cfg.reseed_en = 1;
     cfg.seed_count = 2;
-    run_session(cfg);
-    reference_signature = read_signature;
-    if (reference_signature != (final_signature & width_mask(build.misr_width))) begin
-      fail("reference_signature signature differs from the model");
+
+    // Run a reference session at every shift rate
+    foreach (rates[i]) begin
+      note($sformatf("reference session at N = %0d", rates[i]));
+      cfg.shift_div = rates[i] - 1;
+      run_session(cfg);
+      reference_signature[i] = read_signature;
+      if (reference_signature[i] != (final_signature & width_mask(build.misr_width))) begin
+        fail($sformatf("reference signature at N = %0d differs from the model", rates[i]));
+      end
     end
+
+    // Abort at each point from both sources at N = 1
+    cfg.shift_div = 0;
     foreach (points[p]) begin
-      abort_and_restart(cfg, points[p], 1'(p % 2), reference_signature);
-      abort_and_restart(cfg, points[p], 1'((p + 1) % 2), reference_signature);
+      abort_and_restart(cfg, points[p], 1'(p % 2), reference_signature[0]);
+      abort_and_restart(cfg, points[p], 1'((p + 1) % 2), reference_signature[0]);
     end
+
+    // Abort in R + 1 to R + 4 from both sources at N above 1
     for (int offset = 1; offset <= 4; offset++) begin
-      early_abort_and_restart(cfg, offset, 1'(offset % 2), reference_signature);
-      early_abort_and_restart(cfg, offset, 1'((offset + 1) % 2), reference_signature);
+      for (int source = 0; source < 2; source++) begin
+        cfg.shift_div = rates[rate] - 1;
+        note($sformatf("early abort case at N = %0d", rates[rate]));
+        early_abort_and_restart(cfg, offset, 1'((offset + source) % 2), reference_signature[rate]);
+        rate = 1 + rate % 3;
+      end
     end
   endtask
 

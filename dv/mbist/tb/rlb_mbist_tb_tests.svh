@@ -1708,12 +1708,21 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     run_session(1);
   endtask
 
-  // Pops in the take cycle of the second event and with the log full as an event arrives
+  // Post reads of the head words and the count from cycle first on, three cycles apart
+  function void post_head_reads(longint first);
+    bit [15:0] addrs[5] = '{ADDR_LOG_HEAD0, ADDR_LOG_HEAD1, ADDR_LOG_MASK_LO, ADDR_LOG_MASK_HI,
+                            ADDR_LOG_COUNT};
+    foreach (addrs[i]) void'(post(addrs[i], 0, 0, first + 3 * longint'(i)));
+  endfunction
+
+  // Pops in the take cycle of the second event and with the log full as an event arrives,
+  // with the head read after each pop and between them
   task test_log_meet();
     session_rec s;
     longint r;
     longint first_pop;
     longint second_pop;
+    longint middle;
     write(ADDR_IRQ_ENABLE, 32'h20);
     short_algo();
     for (int m = 0; m < build.num_mems; m++) begin
@@ -1734,8 +1743,21 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
       second_pop = replay_visible[17] - 1;
       note($sformatf("pop in cycle %0d with one entry, pop in cycle %0d with the log full",
                      first_pop, second_pop));
-      void'(post(ADDR_LOG_POP, 1, 32'h1, first_pop));
-      void'(post(ADDR_LOG_POP, 1, 32'h1, second_pop));
+
+      // Read the head after the first pop, midway, just before the second pop and after it
+      middle = (first_pop + second_pop) / 2;
+      if (middle < first_pop + 18 || middle + 30 > second_pop || second_pop + 15 >= s.e - 7) begin
+        error("the pops leave no room for the head reads");
+      end else begin
+        void'(post(ADDR_LOG_POP, 1, 32'h1, first_pop));
+        post_head_reads(first_pop + 3);
+        post_head_reads(middle);
+        post_head_reads(second_pop - 15);
+        void'(post(ADDR_LOG_POP, 1, 32'h1, second_pop));
+        post_head_reads(second_pop + 3);
+        note($sformatf("head reads from cycles %0d, %0d, %0d and %0d", first_pop + 3, middle,
+                       second_pop - 15, second_pop + 3));
+      end
     end
     wait_until(s.e + 2);
     note($sformatf("%0d entries popped during the session", s.popped));
