@@ -135,23 +135,23 @@ Weaknesses
      - A limit of the model.
 
    * - Start arbitration in the top-level scoreboard
-     - Two deliberate faults, each applied to a copy of the RTL, passed their
-       top-level tests and were caught only by the bound assertions: an APB
-       start that wins while the block is busy (``top`` start_busy) and a
-       second ``ctl.start`` pulse in cycle *B* (``top`` abort_restart).
+     - Two deliberate faults, each planted in a copy of the RTL, once passed
+       their top-level tests and were caught only by the bound assertions:
+       an APB start that wins while the block is busy (``top`` start_busy)
+       and a second ``ctl.start`` pulse in cycle *B* (``top`` abort_restart).
        start_busy now places APB starts in the first, an early, a late and
        the last busy cycle, with every interrupt enabled, the history taking
-       every pattern and the golden changed in staging after *R*. It checks
-       that ``SM_SESSION``, ``SM_MISSED``, ``HIST_COUNT``, the cycle of
-       ``done`` and the result stay those of the running session.
-       abort_restart now also aborts in *R* + 1 to *R* + 4 from either
-       source, so that the clear meets *B* - 1 to *B* + 2, and restarts with
-       a bit-identical signature. The two faults have not been run against
-       the extended tests. Where a second ``ctl.start`` in *B* meets no clear
-       and finds a unit whose state has not moved since the first, the ports
-       cannot show it.
-     - A limit of the scoreboard. The bound assertions catch both
-       faults in every simulation, and ``make formal-session_start``
+       every pattern and the golden changed in staging after *R*, and checks
+       ``SM_SESSION``, ``SM_MISSED``, ``HIST_COUNT``, the cycle of ``done``
+       and the result. abort_restart now also aborts in *R* + 1 to *R* + 4
+       from either source, so that the clear meets *B* - 1 to *B* + 2, and
+       runs its reference sessions and restarts at shift rates N of 1, 2, 3
+       and 8. Built without the checkers, start_busy fails on the first fault
+       (``SM_SESSION`` lost) and abort_restart on the second (the first shift
+       one cycle late at N = 2). A second ``ctl.start`` in *B* at N = 1 that
+       meets no clear leaves the ports unchanged.
+     - A limit of the scoreboard at N = 1 only. The bound assertions catch
+       both faults in every simulation, and ``make formal-session_start``
        proves the rules.
 
    * - Proof harnesses
@@ -255,26 +255,24 @@ are its open targets and weaknesses.
        assertion of the three proof harnesses now has a concurrent twin in
        the checkers, and each of the 13 twins added for that fired on its own
        deliberate fault in a copy of the RTL. ``a_read_in_test`` was reached
-       by soc abort_meet only, because the other abort tests never aborted
-       with a read in flight. abort_read now aborts with reads in flight on
-       the small, SoC and multi2 builds, and whether it reaches the property
-       there was not measured. Three of those faults passed the tests with
-       the checkers off: a refused ``PAUSE_CYCLES`` write reaching staging
-       (busy_writes), the log's write pointer moving on a full log
-       (log_full), and a head written from the wrong entry. busy_writes and
-       lock now read back every guarded register after the refused writes,
-       and busy_writes refuses writes in a session with a pause element and
-       runs that session again on the staged values. log_full and
-       log_full_pop pop the full log after one to four events dropped for
-       the full log, let events be taken after each pop, and read back every
-       entry and ``LOG_DROPPED``. Neither
-       fault has been run against the changed tests. The head written from
-       the wrong entry still passes with the checkers off, because the ports
-       cannot show it. The APB checker's block properties now follow its own
-       model of decision cycles and its own copy of each access's request,
-       so a setup phase inside an open access starts no access for them, and
-       m_access_follows_setup and m_request_stable accept that setup phase
-       and no other departure. In a second probe outside CI on the small
+       by soc abort_meet only, and abort_read now reaches it on the small,
+       SoC and multi2 builds, as a fault that drops test mode at an abort
+       showed. Three deliberate faults passed the earlier tests with the
+       checkers off: a refused ``PAUSE_CYCLES`` write reaching staging, the
+       log's write pointer moving on a drop, and a head read from the wrong
+       entry, which this row then held that the ports could not show.
+       busy_writes and lock now read back every guarded register after
+       refused writes, log_full and log_full_pop pop a full log between
+       drops and read back every entry and ``LOG_DROPPED``, and log_meet
+       reads the head right after a pop of a one-entry log that meets a
+       taken event. Built without the checkers, these tests fail on each of
+       the three faults and on a fourth, a head not taken from the event in
+       that meeting, which passed log_meet before. The APB checker's block
+       properties now follow its own model of decision cycles and its own
+       copy of each access's request, so a setup phase inside an open access
+       starts no access for them, and m_access_follows_setup and
+       m_request_stable accept that setup phase and no other departure. In a
+       second probe outside CI on the small
        build, each of the 23 properties changed for this fired on a
        deliberate fault planted in a copy of the RTL (21 properties) or of
        the testbench APB master (2).

@@ -354,7 +354,8 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
      - small, small300, large, small1
    * - Abort requested in *R* + 1 to *R* + 4 by either source, so that the
        clear meets *B* - 1 to *B* + 2, with ``STATUS`` and ``IRQ_STATUS``
-       after it, then a restart with a bit-identical signature
+       after it, then a restart with a bit-identical signature, at shift
+       rates N of 2, 3 and 8 against reference sessions at each rate
      - ``abort_restart``
      - small, small300, large
    * - Signature and history reads while a session runs
@@ -925,7 +926,8 @@ cycle, and its register reads with the specification's rules. You run one with
    * - A second abort during the drain, and an abort while idle
      - ``abort_meet``, ``abort_idle``
      - small
-   * - The fail log full with drops, same-cycle fails, and pops that meet a take
+   * - The fail log full with drops, same-cycle fails, and pops that meet a
+       take, with the head read right after a one-entry pop that meets one
      - ``log_full``, ``log_pop``, ``log_meet``
      - small, multi3, soc
    * - ``repair_rst_n`` in mid-session, in an abort's drain and at the commit edge
