@@ -67,7 +67,8 @@ mbist-coverage:
 	@$(call coverage_check,mbist-coverage,$(MBIST_COVERAGE_DATA),$(MBIST_COVERAGE_BUILD),\
 	  $(MBIST_COVERAGE_EXCLUSIONS),--covers rtl/mbist/checkers --rtl rtl/mbist \
 	  --units "$(addprefix mbist_,$(MBIST_COVERAGE_UNITS))")
-	@sed -n '/^unit /,/^excluded/p; /^unhit/p' $(CHECK_LOGS)/mbist-coverage.log | sed 's/^/  /'
+	@sed -n '/^unit /,/^excluded/p; /^cover points/p; /^unhit/p' $(CHECK_LOGS)/mbist-coverage.log | \
+	  sed 's/^/  /'
 	@sed 's/^/    /' $(MBIST_COVERAGE_BUILD)/unhit.txt 2>/dev/null || true
 
 # Streaming-scan network, from the runs of its top-level testbench in make test, every
