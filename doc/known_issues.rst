@@ -13,14 +13,6 @@ Targets not yet met or measured
 
    * - Target
      - Status
-   * - Time of ``.ci/run``
-     - The requirements aim at half an hour. On a fresh clone with an empty
-       ``HOME``, ``.ci/run`` took 40.6 minutes for 823 checks, on eight cores
-       shared with two layouts (on three and six threads) and a synthesis
-       run. ``make ci`` now runs every check as a job of one pool of
-       ``nproc`` slots. A replay of the 751 check times of the previous run through
-       that pool on eight idle cores gives about 21 minutes. No run on an
-       otherwise idle machine was timed.
    * - Size of the large build
      - ``make synth-large`` maps the large build to 66,479 cells, above the
        plan's estimate of 30,000 to 40,000. The signature history and the

@@ -253,7 +253,7 @@ Measured by ``make test`` followed by ``make coverage``:
      - 23 of 23 (100.0%)
    * - ``rlb_pattern_gen``
      - 145 of 145 (100.0%)
-     - 182 of 183 (99.5%)
+     - 183 of 183 (100.0%)
    * - ``rlb_regfile``
      - 224 of 224 (100.0%)
      - 242 of 242 (100.0%)
@@ -271,7 +271,7 @@ Measured by ``make test`` followed by ``make coverage``:
      - 6 of 6 (100.0%)
    * - Total
      - 863 of 863 (100.0%)
-     - 987 of 988 (99.9%)
+     - 988 of 988 (100.0%)
 
 The ``rlb_pkg`` and RAM wrapper rows are the package functions and RAM models
 that run in simulation. Continuous assignments without a conditional operator
@@ -279,9 +279,11 @@ have no count, so the line figure covers procedural code and conditional
 assignments only. Every one of the 70 cover points is hit. Three are hit once each:
 ``c_ctrl_start_and_lock``, ``c_staging_write_in_start_cycle`` and
 ``c_abort_meets_refusal``.
-``build/coverage/report.txt`` gives every count. The one unhit branch arm is the
-zero guard on a deterministic reload (``ring <= pattern_seed_zero ?
-GUARD_STATE : pattern_seed``), which the known issues describe.
+``build/coverage/report.txt`` gives every count. The zero guard on a
+deterministic reload (``ring <= pattern_seed_zero ? GUARD_STATE :
+pattern_seed``) is reached by the pattern generator's unit test
+pg_det_zero_seed only, because the start check refuses a zero seed at the top
+level.
 
 Cost of coverage
 ~~~~~~~~~~~~~~~~
@@ -859,7 +861,7 @@ and the port's background function, whose ``case`` arms end in ``return`` and
 which Verilator 5.052 never counts (``gonogo_clean`` runs every background
 against the model's write data). In the last ``.ci/run``, ``make coverage`` hit
 1,012 of 1,012 lines, 785 of 785 branch arms and 84 of 84 cover points from the
-119 runs of all four builds.
+133 runs of all four builds.
 
 Test plan
 ~~~~~~~~~

@@ -110,7 +110,9 @@ tests. `make ci` deletes the precompiled headers of each finished Verilator
 build, which would otherwise take about 8 GB of disk. `.ci/run` stops at once
 when the disk holds less than 6 GB free (`CI_DISK_GB`), installs the Python
 packages at fixed versions into a virtual environment under `build/` and calls
-`make ci`. `make synth` and `make pnr` (outside CI) need the
+`make ci`. On a fresh clone with an empty `HOME`, `.ci/run` ran 872 checks in
+1,588 s (26.5 minutes) on eight cores beside a layout on three threads, and
+its build folder took at most 3.7 GB of disk. `make synth` and `make pnr` (outside CI) need the
 OpenROAD flow scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs
 Icarus Verilog and the netlists of the `make synth-<build>` target of each
 build it checks.
@@ -136,7 +138,7 @@ All figures come from the make target named beside them, on the current tree.
 | Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +287.3 ps (slow corner), worst hold slack between flops and macros +33.1 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
 | Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +287.3 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
 | Small-build netlist and large-build netlist at 256 chains, with the ASAP7 cell models (a plain flop model in Verilator) | `lbist_random` passes against the model's signature from random flop values on both; every control output known after reset from X on both | `make gate-test` (outside CI) |
-| Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 987 of 988 branch arms (99.9%) (target 90% each) | `make test`, then `make coverage` |
+| Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 988 of 988 branch arms (100%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
@@ -337,8 +339,8 @@ built, and each weakness in `doc/known_issues.rst` says why it is neither data
 corruption nor a hang. For this release these were run and pass:
 
 - `.ci/run` on a fresh clone with an empty `HOME` (lint, tests, elaboration,
-  coverage, formal proofs and mutants of all three blocks): 823 passed, 0
-  failed, in 40.6 minutes beside two layout runs on the same machine;
+  coverage, formal proofs and mutants of all three blocks): 872 passed, 0
+  failed, in 26.5 minutes beside a layout run on the same machine;
 - `make synth-mbist_soc` and `make synth-mbist_small`;
 - `make gate-test-mbist_soc`, `make gate-test-mbist_small`, `make
   gate-test-small`, `make gate-test-large_256` and `make gate-flop-compare`;
