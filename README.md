@@ -349,10 +349,13 @@ corruption nor a hang. For this release these were run and pass:
   its port constraints, and `make pnr-large_256`, the large LBIST build at
   256 chains.
 
-The gate-level testbenches were reworked after those runs to share their APB
-and check tasks. On fresh netlists, `make gate-test-mbist_soc`, `make
-gate-test-mbist_small`, `make gate-test-small`, `make gate-test-large_256` and
-`make gate-flop-compare` were run again and pass.
+The gate-level testbenches were reworked twice after those runs, to share
+their APB tasks and then their APB signals and common control checks. After
+the second rework, `make gate-test-mbist_soc`, `make gate-test-mbist_small`,
+`make gate-test-ssn_soc`, `make gate-test-ssn_small` and `make
+gate-flop-compare` were run on fresh netlists, and `make gate-test-small` and
+`make gate-test-large_256` on the netlists of an earlier synthesis of the
+same RTL. All pass.
 
 The streaming-scan network (`rlb_ssn_top`) is in the repository with every
 unit built and every check of a block run, coverage, proofs, gate level and
