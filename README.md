@@ -111,7 +111,7 @@ build, which would otherwise take about 8 GB of disk. `.ci/run` stops at once
 when the disk holds less than 6 GB free (`CI_DISK_GB`), installs the Python
 packages at fixed versions into a virtual environment under `build/` and calls
 `make ci`. On a fresh clone with an empty `HOME`, `.ci/run` ran 872 checks in
-1,588 s (26.5 minutes) on eight cores beside a layout on three threads, and
+1,345 s (22.4 minutes) on eight cores beside a layout on three threads, and
 its build folder took at most 3.7 GB of disk. `make synth` and `make pnr` (outside CI) need the
 OpenROAD flow scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs
 Icarus Verilog and the netlists of the `make synth-<build>` target of each
@@ -340,7 +340,7 @@ corruption nor a hang. For this release these were run and pass:
 
 - `.ci/run` on a fresh clone with an empty `HOME` (lint, tests, elaboration,
   coverage, formal proofs and mutants of all three blocks): 872 passed, 0
-  failed, in 26.5 minutes beside a layout run on the same machine;
+  failed, in 22.4 minutes beside a layout run on the same machine;
 - `make synth-mbist_soc` and `make synth-mbist_small`;
 - `make gate-test-mbist_soc`, `make gate-test-mbist_small`, `make
   gate-test-small`, `make gate-test-large_256` and `make gate-flop-compare`;
