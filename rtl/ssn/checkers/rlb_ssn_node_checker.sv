@@ -124,6 +124,25 @@ module rlb_ssn_node_checker #(
     return pattern == pattern_count && packet <= shift_packets;
   endfunction
 
+  function automatic logic trailer(input int pattern, input int packet);
+    return pattern == pattern_count && packet == shift_packets;
+  endfunction
+
+  // Packets 0 to S, whose out bits leave as zero
+  function automatic logic first_load_packet(input int pattern, input int packet);
+    return (pattern == 0 && packet < shift_packets) || (pattern == 1 && packet == 0);
+  endfunction
+
+  function automatic logic last_shift_packet(input int pattern, input int packet);
+    return pattern < pattern_count && packet == shift_packets - 1;
+  endfunction
+
+  function automatic rlb_ssn_pkg::kind_e packet_kind(input int pattern, input int packet);
+    if (trailer(pattern, packet)) return rlb_ssn_pkg::KIND_TRAILER;
+    if (shift_type(pattern, packet)) return rlb_ssn_pkg::KIND_SHIFT;
+    return rlb_ssn_pkg::KIND_CAPTURE;
+  endfunction
+
   // Find the packet after the one in progress
   always_comb begin
     if (own_pattern_q < pattern_count && own_packet_q == period - 1) begin
@@ -135,20 +154,16 @@ module rlb_ssn_node_checker #(
     end
     current_shift_type = shift_type(own_pattern_q, own_packet_q);
     next_shift_type = shift_type(next_pattern, next_packet);
-    current_trailer = own_pattern_q == pattern_count && own_packet_q == shift_packets;
-    next_trailer = next_pattern == pattern_count && next_packet == shift_packets;
-    current_first_load = (own_pattern_q == 0 && own_packet_q < shift_packets) ||
-        (own_pattern_q == 1 && own_packet_q == 0);
-    next_first_load = (next_pattern == 0 && next_packet < shift_packets) ||
-        (next_pattern == 1 && next_packet == 0);
+    current_trailer = trailer(own_pattern_q, own_packet_q);
+    next_trailer = trailer(next_pattern, next_packet);
+    current_first_load = first_load_packet(own_pattern_q, own_packet_q);
+    next_first_load = first_load_packet(next_pattern, next_packet);
     current_completes = own_position_q <= slice_last && own_position_q + BUS_WIDTH > slice_last;
     next_completes = own_position_q + BUS_WIDTH - packet_length > slice_last;
-    current_last_shift = own_pattern_q < pattern_count && own_packet_q == shift_packets - 1;
-    next_last_shift = next_pattern < pattern_count && next_packet == shift_packets - 1;
-    current_kind = current_trailer ? rlb_ssn_pkg::KIND_TRAILER :
-        current_shift_type ? rlb_ssn_pkg::KIND_SHIFT : rlb_ssn_pkg::KIND_CAPTURE;
-    next_kind = next_trailer ? rlb_ssn_pkg::KIND_TRAILER :
-        next_shift_type ? rlb_ssn_pkg::KIND_SHIFT : rlb_ssn_pkg::KIND_CAPTURE;
+    current_last_shift = last_shift_packet(own_pattern_q, own_packet_q);
+    next_last_shift = last_shift_packet(next_pattern, next_packet);
+    current_kind = packet_kind(own_pattern_q, own_packet_q);
+    next_kind = packet_kind(next_pattern, next_packet);
   end
 
   // Take every valid word from the session marker's slot on
