@@ -185,10 +185,12 @@ Port timing
 
 The block is timed on the assumption that the flops at the far end of each
 port are clocked by the same tree, with an arrival within 60 ps of the block's
-own flops. The route outside the block may take 40% of the cycle for the APB,
-reset and result ports and 60% for the bus and the core-side ports. A receiving
-flop may need up to 10 ps of hold, and a driving flop's output changes no
-earlier than 20 ps after its edge.
+own flops, and that the cores' clock gates, which ``shift_en`` and
+``capture_en`` drive, see the edge no earlier than the root of their tree and
+up to 360 ps before its leaves. The route outside the block may take 40% of
+the cycle for the APB, reset and result ports and 60% for the bus and the
+core-side ports. A receiving flop may need up to 10 ps of hold, and a driving
+flop's output changes no earlier than 20 ps after its edge.
 
 Reset
 -----

@@ -43,14 +43,25 @@ foreach {ports max_delay} [list $near_inputs $near_max $far_inputs $far_max] {
 # Outputs to the TAP bridge and the session's owner
 set near_outputs [get_ports {prdata* pready pslverr ssn_active done pass fail irq}]
 
-# Outputs to the bus sink and the cores
-set far_outputs [get_ports {ssn_out_data* ssn_out_valid chan_in* scan_en* shift_en* capture_en*}]
+# Outputs to the bus sink and the cores' scan ports
+set far_outputs [get_ports {ssn_out_data* ssn_out_valid chan_in* scan_en*}]
 
 foreach {ports max_delay hold} [list $near_outputs $near_max $near_output_hold \
   $far_outputs $far_max $far_output_hold] {
   set_output_delay -max [expr {$max_delay + $tree_skew}] -clock clk -reference_pin $reference_pin $ports
   set_output_delay -min [expr {-$hold - $tree_skew}] -clock clk -reference_pin $reference_pin $ports
 }
+
+# Outputs to the cores' clock gates
+# A clock gate sits near the root of its core's tree and can see the edge up to
+# the whole insertion delay before the leaves, so its setup takes the LBIST
+# block's tree insertion delay in place of the skew.
+set tree_insertion 360
+set gate_outputs [get_ports {shift_en* capture_en*}]
+set_output_delay -max [expr {$far_max + $tree_insertion}] -clock clk -reference_pin $reference_pin \
+  $gate_outputs
+set_output_delay -min [expr {-$far_output_hold - $tree_skew}] -clock clk -reference_pin $reference_pin \
+  $gate_outputs
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
