@@ -709,10 +709,12 @@ The block is *busy* from cycle *R* + 2 of a start that wins arbitration until
 the cycle before ``done`` rises, or until cycle *Q* + 1 of an abort (below). A
 start arbitrated while the block is busy is ignored. An ignored start sets
 ``IRQ_STATUS.START_IGNORED`` and starts nothing. An ``sm_start`` ignored because
-the block is busy also sets ``STATUS.SM_MISSED``, and the running session then
-ends with ``fail`` on the ports whatever its signature, because the safety
-manager cannot tell the running session from its own. ``STATUS.SIG_MATCH``
-keeps the true comparison.
+the block is busy, one that loses to an abort in the same cycle included, also
+sets ``STATUS.SM_MISSED`` in cycle *R* + 2 of that request. The running session
+then ends with ``fail`` on the ports whatever its signature, because the safety
+manager cannot tell the running session from its own, and an abort ends it with
+``done`` and ``fail`` (Aborting a session). ``STATUS.SIG_MATCH`` keeps the true
+comparison.
 
 When a start wins arbitration, ``done``, ``pass`` and ``fail`` are low from
 cycle *R* + 2, and so are ``CFG_ERROR`` and the ``STATUS`` flags ``ABORTED``,
@@ -808,19 +810,25 @@ is arbitrated while the block is busy ends the session:
 * the outputs follow the session schedule up to and including cycle *Q* + 2;
 * from cycle *Q* + 3, ``scan_en``, ``cut_clk_en``, ``bist_active`` and
   ``chan_out`` are low, and every unit is idle;
-* ``done``, ``pass`` and ``fail`` stay low, and ``STATUS.ABORTED`` and
-  ``IRQ_STATUS.ABORT`` are set from cycle *Q* + 2, the cycle in which
-  ``STATUS.BUSY`` falls;
+* ``STATUS.ABORTED`` and ``IRQ_STATUS.ABORT`` are set from cycle *Q* + 2, the
+  cycle in which ``STATUS.BUSY`` falls;
+* ``done``, ``pass`` and ``fail`` stay low, unless the session carries a claim
+  of the safety manager: its start came from ``sm_start``, or ``SM_MISSED`` is
+  set in cycle *Q* + 2. Such a session ends with ``done`` and ``fail`` rising
+  in cycle *Q* + 2, and ``IRQ_STATUS.DONE`` and ``FAIL`` are set in that
+  cycle, so every ``sm_start`` is answered by a ``done``;
 * a start arbitrated in cycle *Q* + 2 or later is served normally.
 
-If the session would have ended in cycle *Q* + 2, ``done`` does not rise,
-``bist_active`` falls in *Q* + 2 and ``STATUS.SIG_MATCH`` is not updated. If
-the abort hits a refused start whose cycle *B* is *Q* + 2, ``CFG_ERROR`` and
-``STATUS.CFG_ERR`` are still set at *B*, but ``done`` and ``fail`` stay low. A
-start and an abort arbitrated in the same cycle while the block is busy: the
-abort acts and the start is ignored, and an ``sm_start`` ignored this way does
-not set ``SM_MISSED``. The MISR and ``SIG_LO`` are unspecified after an abort
-until the next start.
+If the session would have ended in cycle *Q* + 2, the abort still acts:
+``bist_active`` falls in *Q* + 2, ``STATUS.SIG_MATCH`` is not updated, and
+``done`` rises only with a claim, and then with ``fail``. An abort arbitrated in
+cycle *R* + 3 of a refused start (*B* = *Q* + 2) still sets ``CFG_ERROR``,
+``STATUS.CFG_ERR`` and ``IRQ_STATUS.CFG_ERR`` in *B*. One arbitrated in *R* + 2
+(*B* = *Q* + 3) sets none of them. A start and an abort arbitrated in the same
+cycle while the block is busy: the abort acts and the start is ignored, and an
+``sm_start`` ignored this way sets ``SM_MISSED``, so ``done`` and ``fail`` rise
+in *Q* + 2. The MISR and ``SIG_LO`` are unspecified after an abort until the
+next start.
 
 A restarted session with the same configuration gives a bit-identical
 signature, because every cell of every chain is loaded in S0 and the MISR takes
@@ -1033,7 +1041,8 @@ Requests that meet
    * - APB start and ``sm_start`` arbitrated in one cycle
      - ``sm_start`` wins, the APB start is ignored
    * - abort and a start arbitrated in one cycle while busy
-     - the abort acts, the start is ignored
+     - the abort acts, the start is ignored; an ``sm_start`` sets
+       ``SM_MISSED``, and ``done`` and ``fail`` rise in *Q* + 2
    * - abort and a start arbitrated in one cycle while idle
      - the abort does nothing, the start is served
    * - ``CTRL`` write with ``START`` and ``ABORT`` both set
@@ -1041,7 +1050,11 @@ Requests that meet
    * - ``CTRL`` write with ``START`` and ``LOCK`` both set while unlocked
      - the start is served, then ``LOCK`` is set
    * - start while busy
-     - ignored and flagged; an ``sm_start`` also fails the running session
+     - ignored and flagged; an ``sm_start`` also fails the running session,
+       whether it ends or is aborted
+   * - abort of a session whose start came from ``sm_start``, or with
+       ``SM_MISSED`` set
+     - ``done`` and ``fail`` rise in *Q* + 2
    * - start arbitrated in cycle *E* - 1 or earlier of a session
      - ignored as busy
    * - start arbitrated in cycle *E* or later
@@ -1057,7 +1070,8 @@ Requests that meet
        same ``IRQ_STATUS`` bit
      - the event wins
    * - abort arbitrated in cycle *E* - 1
-     - the abort acts and ``done`` stays low
+     - the abort acts; ``done`` stays low, or rises with ``fail`` when the
+       session carries a claim of the safety manager
    * - mask-table read by APB and by the session in one cycle
      - the session reads first, the APB read waits
    * - history read and a snapshot write of the same entry in one cycle

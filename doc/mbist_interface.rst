@@ -693,10 +693,11 @@ including one that loses a tie, sets ``IRQ_STATUS.START_IGNORED`` in cycle
 The block is *busy* from cycle *R* + 2 of a start that wins arbitration until
 the cycle before ``done`` rises, or until the end of an abort (below). A start
 arbitrated while the block is busy is ignored. An ``sm_start`` ignored because
-the block is busy also sets ``STATUS.SM_MISSED`` in cycle *R* + 2 of that
-request,
-and the running session then ends with ``fail``, because the safety manager
-cannot tell that session from its own.
+the block is busy, one that loses to an abort in the same cycle or is
+arbitrated during an abort's drain included, also sets ``STATUS.SM_MISSED`` in
+cycle *R* + 2 of that request. The running session then ends with ``fail``,
+because the safety manager cannot tell that session from its own, and an abort
+ends it with ``done`` and ``fail`` (Aborting a session).
 
 When a start wins arbitration, ``done``, ``pass``, ``fail``, ``CFG_ERROR``,
 ``STATUS.ABORTED``, ``CFG_ERR`` and ``SM_MISSED``, every ``MEM_STATUS`` and
@@ -903,18 +904,24 @@ An abort that is arbitrated while the block is busy ends the session:
   ``IRQ_STATUS.ABORT`` are set. A start arbitrated in that cycle or later is
   served.
 
-``done``, ``pass`` and ``fail`` stay low from *Q* + 2, nothing is committed, and
-``MEM_STATUS`` keeps its cleared value. ``MEM_FAILS``, the log and
-``LOG_DROPPED`` keep what they took. An abort arbitrated in cycle *E* - 1 still
-acts, so ``done`` does not rise and the repair outputs in *E* follow the
-registers. An abort arbitrated in *R* + 2 or *R* + 3 acts
-on that start before *B*: ``bist_active`` and ``done`` do not rise, and
-``CFG_ERROR`` and ``STATUS.CFG_ERR`` stay clear even for a configuration that
-the check refuses. When the start was accepted and the abort is arbitrated in
-*R* + 3, ``mem_test_en`` of the first pass's memories still rises in *B* =
-*Q* + 2, as the schedule has it. A start and an abort arbitrated in the same
-cycle while the block is busy: the abort acts and the start is ignored, and an
-``sm_start`` ignored this way does not set ``SM_MISSED``.
+``done``, ``pass`` and ``fail`` are low from *Q* + 2 to *Q* + 2 + ``MAX_RL``,
+nothing is committed, and ``MEM_STATUS`` keeps its cleared value.
+``MEM_FAILS``, the log and ``LOG_DROPPED`` keep what they took. In cycle *Q* +
+3 + ``MAX_RL``, ``done`` and ``fail`` rise, and ``IRQ_STATUS.DONE`` and
+``FAIL`` are set, when the session carries a claim of the safety manager: its
+start came from ``sm_start``, or ``SM_MISSED`` is set in that cycle. Otherwise
+they stay low. Every ``sm_start`` is thus answered by a ``done``.
+
+An abort arbitrated in cycle *E* - 1 still acts, so ``done`` does not rise in
+*E* and the repair outputs in *E* follow the registers. An abort arbitrated in
+*R* + 2 or *R* + 3 acts on that start before *B*: ``bist_active`` does not rise,
+``done`` rises only as above, and ``CFG_ERROR`` and ``STATUS.CFG_ERR`` stay
+clear even for a configuration that the check refuses. When the start was
+accepted and the abort is arbitrated in *R* + 3, ``mem_test_en`` of the first
+pass's memories still rises in *B* = *Q* + 2, as the schedule has it. A start
+and an abort arbitrated in the same cycle while the block is busy: the abort
+acts and the start is ignored, and an ``sm_start`` ignored this way sets
+``SM_MISSED``, so ``done`` and ``fail`` rise in *Q* + 3 + ``MAX_RL``.
 
 The results of a session depend only on its configuration and the memories'
 contents and faults when it starts. A cell that a fault keeps from being written
