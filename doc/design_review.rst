@@ -576,7 +576,9 @@ document.
        whole insertion delay of the 60% budget.
      - Medium
      - The setup of ``cut_clk_en`` takes 360 ps of insertion delay in place of
-       the skew allowance.
+       the skew allowance, and so does the setup of the streaming-scan
+       network's ``shift_en`` and ``capture_en``, which drive the cores' clock
+       gates.
      - Every layout times it. No run aims at the clock gate's own path,
        because the CUT is outside the block.
    * - PT7

@@ -557,7 +557,9 @@ Streaming-scan network
 builds through the same flow configuration, with ``syn/ssn_constraint.sdc``.
 Its port model is that of the other blocks, with the controller's ``done`` flop
 as the reference pin: 40% of the cycle for the APB and reset ports and the
-result outputs, and 60% for the bus and the core-side ports. The block has no
+result outputs, and 60% for the bus and the core-side ports. ``shift_en`` and
+``capture_en`` drive the cores' clock gates, so their setup takes the 360 ps of
+insertion delay in place of the skew, as ``cut_clk_en`` does. The block has no
 RAM. The figures come from runs with two cores on a machine shared with a
 layout run.
 
