@@ -242,8 +242,8 @@ An access is refused with ``pslverr`` high, and a refused write changes
 nothing, in these cases:
 
 * the address is not in the register map;
-* a write to ``CTRL`` or to a configuration, golden or seed register while
-  ``LOCK`` is set;
+* a write to ``CTRL``, a shadowed register, a seed register or the mask table
+  while ``LOCK`` is set (``IRQ_STATUS`` and ``IRQ_ENABLE`` stay writable);
 * a write to a seed register while the block is busy (see Starting a session).
 
 A write to a read-only register is ignored without an error. A read of a
@@ -302,7 +302,8 @@ Register map
      - ``CTRL``
      - see fields
      - 0
-     - ``START`` [0] W1, ``ABORT`` [1] W1, ``LOCK`` [8] W1S
+     - ``START`` [0] W1, ``ABORT`` [1] W1, ``LOCK`` [8] W1S, which reads 1 once
+       set
    * - 0x024
      - ``STATUS``
      - RO
@@ -522,7 +523,8 @@ Session configuration fields
      - group may be held during shift
      - any
    * - ``GOLDEN``
-     - expected final signature, low ``MISR_WIDTH`` bits used
+     - expected final signature. Every bit written is kept, and bits at or
+       above ``MISR_WIDTH`` are not compared.
      - any
 
 The shift length must cover the longest chain. A shorter shift length would
@@ -601,7 +603,7 @@ The register is cleared when a start is accepted.
    * - 3
      - no implemented domain is enabled in ``DOMAIN_EN``
    * - 4
-     - ``RESEED_EN`` is set and ``RESEED_INTERVAL`` is 0, or ``SEED_COUNT`` is
+     - ``RESEED_EN`` is set, and ``RESEED_INTERVAL`` is 0 or ``SEED_COUNT`` is
        0 or above ``SEED_ENTRIES``
    * - 5
      - a seed entry in use is zero in the bits the mode uses (the low
@@ -613,12 +615,13 @@ The register is cleared when a start is accepted.
    * - 7
      - ``MODE`` is 1 and the start came from ``sm_start``
    * - 8
-     - ``MASK_EN`` is set and ``MASK_INTERVAL`` is 0, or ``MASK_COUNT`` is 0
+     - ``MASK_EN`` is set, and ``MASK_INTERVAL`` is 0 or ``MASK_COUNT`` is 0
        or above ``MASK_ENTRIES``
    * - 9
      - ``MODE`` is 1, and ``WARMUP`` is above ``DECOMP_WIDTH`` or
-       (``WARMUP`` - 1)·\ ``N`` is above ``SETTLE`` + ``C``; ``WARMUP`` is
-       ignored in LBIST mode
+       (``WARMUP`` - 1)·\ ``N`` is above ``SETTLE`` + ``C``, where ``C`` is 0
+       when ``STAGGER`` is set and no implemented domain is enabled. ``WARMUP``
+       is ignored in LBIST mode.
 
 IRQ_STATUS and irq
 ~~~~~~~~~~~~~~~~~~
@@ -689,9 +692,9 @@ Sessions
 A session of ``P`` patterns has ``P + 1`` shift phases and ``P`` capture
 windows, in the order S0, C0, S1, C1, ..., C(P-1), SP. Shift phase S\ *p* loads
 pattern *p* and unloads the response to pattern *p* - 1. S0's unload is
-discarded, and SP loads a pattern that is never captured. The MISR is cleared
-at the start and takes the unloads of S1 to SP only, so nothing the CUT held
-before the session enters the signature.
+discarded, and SP loads a pattern that is never captured. The MISR is zero
+when the session begins and takes the unloads of S1 to SP only, so nothing the
+CUT held before the session enters the signature.
 
 Starting a session
 ~~~~~~~~~~~~~~~~~~
@@ -739,6 +742,9 @@ refused. Then, in cycle *B* = *R* + 4:
 * if it is refused, ``done`` and ``fail`` rise, ``STATUS.CFG_ERR`` and
   ``CFG_ERROR`` show the causes, and ``IRQ_STATUS.DONE``, ``FAIL`` and
   ``CFG_ERR`` are set. Nothing else happens.
+
+The MISR, and with it ``SIG_LO``, keeps its value from before the start until
+*B* - 1 of an accepted start, and after a refused one that no abort acts on.
 
 An ``sm_start`` ignored as busy from cycle *R* + 2 until the session ends
 counts against that session.
@@ -941,8 +947,11 @@ are warm-up steps:
 Pulse *k* of S\ *p* gives chain *i* the parity of *s*\ :sub:`p,W+1+k` AND
 row 2\ *i* of the phase-shifter table built as above over ``W = DECOMP_WIDTH``
 stages with ``ROWS = 2·NUM_CHAINS``. Weighting and low-toggle fill are off.
-The zero guard applies to every load and step as in LBIST mode. Every chain
-input is then the GF(2) map M·(seed, injected channel bits).
+The zero guard applies to every load and step as in LBIST mode. Injected
+channel bits can drive the ring to zero, and the guard then loads 1. While the
+guard does not fire, every chain input is the GF(2) map M·(seed, injected
+channel bits). ``STATUS.ZERO_GUARD`` marks a session whose patterns left the
+map.
 
 A deterministic session does not start shifting at a fixed cycle, because the
 tester cannot know in which cycle the start was accepted. After *B* the block
@@ -1015,9 +1024,9 @@ until the next such update. ``chan_out`` does not change for S0 pulses.
 MISR
 ~~~~
 
-The MISR is a ``MISR_WIDTH``-bit register *m*, zero at every start. For every
-shift pulse in cycle *t* of S1 to SP it takes, at the end of cycle *t* + ``D``
-- 1,
+The MISR is a ``MISR_WIDTH``-bit register *m*, zero from cycle *B* of an
+accepted start. For every shift pulse in cycle *t* of S1 to SP it takes, at the
+end of cycle *t* + ``D`` - 1,
 
    *m* ← step(*m*) XOR *v*,
 

@@ -321,7 +321,8 @@ zero), W1S write one to set (cleared only by ``rst_n``), W1C write one to clear.
      - ``CTRL``
      - see fields
      - 0
-     - ``START`` [0] W1, ``ABORT`` [1] W1, ``LOCK`` [8] W1S
+     - ``START`` [0] W1, ``ABORT`` [1] W1, ``LOCK`` [8] W1S, which reads 1 once
+       set
    * - 0x024
      - ``STATUS``
      - RO
@@ -838,7 +839,8 @@ After the last pass, with its last slot in cycle *Z*, the session ends in cycle
 *E* = *Z* + ``MAX_RL`` + 6. In cycle *E*:
 
 * ``done`` rises, ``bist_active`` is low, and ``pass`` or ``fail`` is set;
-* every ``MEM_STATUS`` shows the memory's final state, spares and bad spares;
+* every ``MEM_STATUS``, which reads zero from *R* + 2 until then, shows the
+  memory's final state, spares and bad spares;
 * ``IRQ_STATUS.DONE``, and ``FAIL`` with ``fail``, are set;
 * in a repair session the repair registers hold the committed values, every
   ``mem_test_en`` is low, and the repair outputs of every selected memory show
@@ -876,8 +878,9 @@ and of every memory in a go/no-go session, are not changed.
      - ``FAILED`` (go/no-go)
 
 ``ROWS_USED`` and ``IOS_USED`` count the enabled slots of a ``REPAIRED``
-memory's committed solution and are zero otherwise. ``BAD_ROWS`` and
-``BAD_IOS`` show the spares marked bad in the session.
+memory's committed solution and are zero otherwise. Bit *s* of ``BAD_ROWS`` is
+set when spare row *s* was marked bad in the session, and bit *s* of
+``BAD_IOS`` when spare IO *s* was.
 
 Aborting a session
 ~~~~~~~~~~~~~~~~~~

@@ -522,6 +522,7 @@ slice holds, from slice bit 0 up:
    * - unload
      - ``IN`` [0, ``IN_BITS``), then unused bits up to ``SLICE_BITS``
      - takes ``IN``, replaces slice bits [0, ``OUT_BITS``) with its out bits
+       and passes the other slice bits unchanged
    * - compare
      - ``IN`` [0, ``IN_BITS``), expected [``IN_BITS``, ``IN_BITS`` +
        ``OUT_BITS``), mask [``IN_BITS`` + ``OUT_BITS``, ``SLICE_BITS``)
