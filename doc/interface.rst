@@ -220,7 +220,9 @@ in reset is never completed, so the APB master (the TAP bridge) must be reset
 together with ``rst_n``.
 
 A reset during a session ends it at once, with no result on the ports and no
-status.
+status, so an ``sm_start`` whose ``done`` has not risen by then is never
+answered. The safety manager must therefore see ``rst_n``, or be reset with it,
+and take a reset after its ``sm_start`` as a failed self-test.
 
 APB port
 --------
@@ -580,14 +582,14 @@ STATUS
      - all 64 history entries of this session are written
 
 ``ABORTED``, ``CFG_ERR``, ``SM_SESSION``, ``SIG_MATCH``, ``SM_MISSED``,
-``ZERO_GUARD`` and ``HIST_FULL`` are cleared when a start is accepted or refused, and then
-describe that start and its session.
+``ZERO_GUARD`` and ``HIST_FULL`` are cleared from cycle *R* + 2 of a start that wins
+arbitration, and then describe that start and its session.
 
 CFG_ERROR
 ~~~~~~~~~
 
 Each bit is a cause of the last refused start. All causes that apply are set.
-The register is cleared when a start is accepted.
+The register is cleared from cycle *R* + 2 of a start that wins arbitration.
 
 .. list-table::
    :header-rows: 1
@@ -803,7 +805,8 @@ After the last pulse of SP, ``scan_en`` is low for every domain from
 the final MISR equals the low ``MISR_WIDTH`` bits of the shadowed golden
 signature and no ``sm_start`` was missed, and ``fail`` is high otherwise.
 ``IRQ_STATUS.DONE``, and ``FAIL`` with ``fail``, are set in cycle *E*.
-``done``, ``pass`` and ``fail`` hold until the next accepted or refused start.
+``done``, ``pass`` and ``fail`` hold until cycle *R* + 2 of the next start that
+wins arbitration.
 
 Aborting a session
 ~~~~~~~~~~~~~~~~~~
@@ -813,7 +816,8 @@ An abort request comes from a write of one to ``CTRL.ABORT`` or a pulse on
 several cycles is one request, and it is arbitrated in cycle *Q* + 1. An abort while the block is not busy does nothing. An abort that
 is arbitrated while the block is busy ends the session:
 
-* the outputs follow the session schedule up to and including cycle *Q* + 2;
+* ``scan_en``, ``cut_clk_en``, ``chain_si``, ``chan_out`` and ``bist_active``
+  follow the session schedule up to and including cycle *Q* + 2;
 * from cycle *Q* + 3, ``scan_en``, ``cut_clk_en``, ``bist_active`` and
   ``chan_out`` are low, and every unit is idle;
 * ``STATUS.ABORTED`` and ``IRQ_STATUS.ABORT`` are set from cycle *Q* + 2, the
@@ -822,15 +826,17 @@ is arbitrated while the block is busy ends the session:
   of the safety manager: its start came from ``sm_start``, or ``SM_MISSED`` is
   set in cycle *Q* + 2. Such a session ends with ``done`` and ``fail`` rising
   in cycle *Q* + 2, and ``IRQ_STATUS.DONE`` and ``FAIL`` are set in that
-  cycle, so every ``sm_start`` is answered by a ``done``;
+  cycle, so every ``sm_start`` is answered by a ``done`` unless ``rst_n``
+  ends the session (Reset);
 * a start arbitrated in cycle *Q* + 2 or later is served normally.
 
 If the session would have ended in cycle *Q* + 2, the abort still acts:
 ``bist_active`` falls in *Q* + 2, ``STATUS.SIG_MATCH`` is not updated, and
 ``done`` rises only with a claim, and then with ``fail``. An abort arbitrated in
 cycle *R* + 3 of a refused start (*B* = *Q* + 2) still sets ``CFG_ERROR``,
-``STATUS.CFG_ERR`` and ``IRQ_STATUS.CFG_ERR`` in *B*. One arbitrated in *R* + 2
-(*B* = *Q* + 3) sets none of them. A start and an abort arbitrated in the same
+``STATUS.CFG_ERR`` and ``IRQ_STATUS.CFG_ERR`` in *B*, and ``done`` and ``fail``
+rise in *B* only with a claim. One arbitrated in *R* + 2 (*B* = *Q* + 3) sets
+none of them. A start and an abort arbitrated in the same
 cycle while the block is busy: the abort acts and the start is ignored, and an
 ``sm_start`` ignored this way sets ``SM_MISSED``, so ``done`` and ``fail`` rise
 in *Q* + 2. The MISR and ``SIG_LO`` are unspecified after an abort until the

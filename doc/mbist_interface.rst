@@ -235,7 +235,10 @@ after it takes effect until ``rst_n`` rises, ``pready``, ``pslverr``,
 the repair registers as above. ``sm_start``, ``sm_abort`` and APB transfers are
 ignored in every cycle in which ``rst_n`` is low. A reset during a session ends
 it at once, with no drain, no result on the ports, no status and no commit, and
-``rst_n`` low in cycle *E* - 1 cancels the commit of that edge. The
+``rst_n`` low in cycle *E* - 1 cancels the commit of that edge. An ``sm_start``
+whose ``done`` has not risen by then is never answered, so the safety manager
+must see ``rst_n`` and take a reset after its ``sm_start`` as a failed
+self-test. The
 cycle after ``rst_n`` rises is a normal cycle, so an APB setup phase or a rise
 of ``sm_start`` in that cycle is served. An ``sm_start`` or ``sm_abort`` that is
 high in that cycle counts as a rising edge. The APB master must be reset
@@ -913,7 +916,8 @@ nothing is committed, and ``MEM_STATUS`` keeps its cleared value.
 3 + ``MAX_RL``, ``done`` and ``fail`` rise, and ``IRQ_STATUS.DONE`` and
 ``FAIL`` are set, when the session carries a claim of the safety manager: its
 start came from ``sm_start``, or ``SM_MISSED`` is set in that cycle. Otherwise
-they stay low. Every ``sm_start`` is thus answered by a ``done``.
+they stay low. Every ``sm_start`` is thus answered by a ``done`` unless
+``rst_n`` ends the session (Reset).
 
 An abort arbitrated in cycle *E* - 1 still acts, so ``done`` does not rise in
 *E* and the repair outputs in *E* follow the registers. An abort arbitrated in
