@@ -560,8 +560,7 @@ as the reference pin: 40% of the cycle for the APB and reset ports and the
 result outputs, and 60% for the bus and the core-side ports. ``shift_en`` and
 ``capture_en`` drive the cores' clock gates, so their setup takes the 360 ps of
 insertion delay in place of the skew, as ``cut_clk_en`` does. The block has no
-RAM. The figures come from runs with two cores on a machine shared with a
-layout run.
+RAM. The figures come from runs on a machine shared with two layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -577,8 +576,8 @@ layout run.
      - 4,961
      - 2,023
    * - Worst setup slack, slow corner
-     - +546.8 ps
-     - +559.1 ps
+     - +246.8 ps
+     - +259.2 ps
    * - Worst setup slack between flops, slow corner
      - +723.8 ps
      - +810.6 ps
@@ -586,8 +585,8 @@ layout run.
      - +36.7 ps
      - +36.7 ps
 
-The worst path of the SoC build runs from a host's ``shift_en`` flop to its
-port, and that of the small build from a host's ``scan_en`` flop. Between
+The worst path of both builds runs from a host's ``shift_en`` flop to its
+port, whose setup takes the clock gate's insertion delay. Between
 flops, the worst path of both builds ends in the position registers of host 1's
 node, which preset position 0 when a session is armed. It starts at the
 controller's busy flag in the SoC build (depth 21) and at its check step in the
@@ -599,8 +598,8 @@ the scan unit's record of the first failing pattern (depth 19). None starts in a
 insertion and the position wrap are not the limit. Per unit, the SoC
 build's flops are 876, 812, 692 and 630 in the four nodes, 316, 316, 255 and
 208 in the scan units, 446 in the register file, 308 in the controller and 34
-in the input stage and in each repeater stage. Synthesis took 340 s and timing
-38 s for the SoC build, and 178 s and 31 s for the small build. Both builds
+in the input stage and in each repeater stage. Synthesis took 97 s and timing
+16 s for the SoC build, and 46 s and 13 s for the small build. Both builds
 are laid out whole (Layout).
 
 Layout

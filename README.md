@@ -319,8 +319,8 @@ blocks.
 | Line and branch coverage of `rtl/ssn` from the top-level tests of all five builds, with the listed exclusions | 653 of 653 lines, 754 of 755 branch arms (target 90% each) | `make test`, then `make coverage` (`ssn-coverage`) |
 | Test-plan cover points | 85 of 85 hit | `make test`, then `make coverage` (`ssn-coverage`) |
 | Formal proofs at small sizes (failing-compare count, repeater and node latency, slice hand-over and untouched bits by packet kind, shift and capture timeline, start check at full field widths and abort drain, session end, register file, and a network of one or two whole hosts: session end, no shift or capture outside a session, abort drain) | 8 of 8 proved unbounded | `make formal` (`ssn_*`) |
-| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +546.8 ps (slow corner), +723.8 ps between flops; hold between flops +36.7 ps (fast corner); 32,559 cells, 4,961 flops | `make synth-ssn_soc` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +559.1 ps (slow corner), +810.6 ps between flops; hold between flops +36.7 ps; 12,389 cells, 2,023 flops | `make synth-ssn_small` (outside CI) |
+| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +246.8 ps (slow corner), +723.8 ps between flops; hold between flops +36.7 ps (fast corner); 32,559 cells, 4,961 flops | `make synth-ssn_soc` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +259.2 ps (slow corner), +810.6 ps between flops; hold between flops +36.7 ps; 12,389 cells, 2,023 flops | `make synth-ssn_small` (outside CI) |
 | Small and SoC builds' netlists: `compare_basic`, `mixed_modes`, `abort_phases` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control output known after reset from X, and words pass unchanged at idle | `make gate-test-ssn_small`, `make gate-test-ssn_soc` (outside CI) |
 | Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 12,617 cells, 3,773.3 um² die, 0 unrouted nets, 0 router DRC violations, 714 hold buffers; setup slack +275.9 ps (slow corner) and +555.7 ps (fast), hold slack +65.7 ps (slow) and +25.6 ps (fast); routed clock skew 24.2 ps (slow) and 14.6 ps (fast) | `make pnr-ssn_small` (outside CI) |
 | SoC build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 32,308 cells, 9,317.5 um² die, 0 unrouted nets, 0 router DRC violations, 1,393 hold buffers; setup slack +258.2 ps (slow corner) and +543.8 ps (fast), hold slack +62.7 ps (slow) and +24.7 ps (fast); routed clock skew 24.4 ps (slow) and 18.7 ps (fast) | `make pnr-ssn_soc` (outside CI) |
