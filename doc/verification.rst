@@ -993,6 +993,8 @@ tests.
    * - ``rlb_mbist_ctrl_cover.c_sm_start_beats_apb_start``, ``c_apb_start_busy``,
        ``c_sm_start_busy``, ``c_start_lost_to_abort``
      - starts that meet each other, a busy block or an abort
+   * - ``c_sm_start_ties_abort``, ``c_sm_start_in_drain``
+     - ``sm_start`` arbitrated with an abort that acts, and in an abort's drain
    * - ``c_idle_abort``, ``c_idle_abort_with_start``
      - abort of an idle block, alone and with a start
    * - ``c_start_in_last_busy_cycle``, ``c_start_as_done_rises``, ``c_start_after_abort``
@@ -1005,6 +1007,9 @@ tests.
        ``c_abort_during_drain``
      - abort in a retest pass, in round 1 or later, in *E* - 1, and a second abort
        during a drain
+   * - ``c_abort_ends_claim``
+     - drain end of an abort that raises ``done`` and ``fail`` for the safety
+       manager
    * - ``c_cfg_error_mem_select`` to ``c_cfg_error_no_read`` (five points)
      - each ``CFG_ERROR`` cause in a refused start
    * - ``c_gonogo_parallel_end``, ``c_gonogo_serial_end``, ``c_repair_parallel_end``,
@@ -1101,8 +1106,9 @@ than the controller can ask for.
        ``mem_test_en`` rises, test mode lasts until the last read word is
        sampled, an unselected memory never enters test mode, and outside test
        mode the repair outputs equal the repair registers of the cycle before
-       and change only with no read in flight, with either reset falling in
-       any cycle
+       and change only with no read in flight, and the end of an abort raises
+       ``done`` and ``fail`` when ``SM_SESSION`` or ``SM_MISSED`` is set and
+       only then, with either reset falling in any cycle
      - whole top with one 2 x 1 x 4 memory, and with two memories of read
        latency 1 and 2, ``abc pdr``
 

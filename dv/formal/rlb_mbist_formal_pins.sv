@@ -121,16 +121,23 @@ module rlb_mbist_formal_pins
   );
 
   // Watch the end of a session
-  logic rst_n_q;
-  logic done_q;
-  logic done_rise;
+  logic    rst_n_q;
+  logic    done_q;
+  logic    done_rise;
+  status_t status;
+  logic    aborted_q;
+  logic    abort_end;
+
+  assign status = dut.stat_bus.status;
 
   always_ff @(posedge clk) begin
-    rst_n_q <= rst_n;
-    done_q  <= done;
+    rst_n_q   <= rst_n;
+    done_q    <= done;
+    aborted_q <= status.aborted;
   end
 
   assign done_rise = done && !done_q;
+  assign abort_end = status.aborted && !aborted_q;
 
   always_comb begin
     if (initialized) begin
@@ -138,6 +145,15 @@ module rlb_mbist_formal_pins
       reset_idle :
       assert (rst_n_q || (mem_test_en == '0 && mem_ce == '0 && mem_we == '0 && !bist_active &&
                           !done && !pass && !fail && !irq && !pready && !pslverr && prdata == '0));
+    end
+  end
+
+  // Answer a claim of the safety manager with done and fail at the end of an abort
+  always_comb begin
+    if (initialized && rst_n_q) begin
+      abort_answer :
+      assert (!abort_end || (done == (status.sm_session || status.sm_missed) && fail == done &&
+                             !pass));
     end
   end
 
@@ -188,9 +204,11 @@ module rlb_mbist_formal_pins
     end
 
     // Repair pins follow the registers outside test mode, apart from cycle E
+    // A done raised by the end of an abort is not cycle E and gets no exception.
     always_comb begin
       if (powered) begin
-        repair_follow : assert (mem_test_en[m] || done_rise || pins == register_pins_q);
+        repair_follow :
+        assert (mem_test_en[m] || (done_rise && !abort_end) || pins == register_pins_q);
       end
     end
 

@@ -175,7 +175,10 @@ module rlb_mbist_ctrl
   assign abort_win = abort_request && busy_q && (state_q != CTRL_DRAIN);
   assign start_win = start_request && !busy_q;
   assign start_ignored = (start_request && busy_q) || (sm_start_edge && apb_start_q);
-  assign sm_missed_now = sm_start_edge && busy_q && !abort_request;
+
+  // Count an sm_start that ties with an abort or falls in its drain as missed too. The
+  // abort then ends the session with done, which answers that sm_start.
+  assign sm_missed_now = sm_start_edge && busy_q;
 
   assign cfg.shadow_load = start_win;
   assign stat.session_clear = start_win;
@@ -306,12 +309,18 @@ module rlb_mbist_ctrl
   logic drain_end;
   logic finish_done;
   logic refuse_done;
+  logic claimed;
+  logic abort_done;
 
   assign check_pass  = (state_q == CTRL_CHECK) && (causes == '0) && !abort_win;
   assign launch_plan = check_pass || (decide && !abort_win && plan_set != '0);
   assign drain_end   = (state_q == CTRL_DRAIN) && (drain_q == '0);
   assign finish_done = (state_q == CTRL_FINISH) && !abort_win;
   assign refuse_done = (state_q == CTRL_REFUSE) && !abort_win;
+
+  // End an aborted session with done and fail when the safety manager started or missed it
+  assign claimed    = flags_q.sm_session || flags_q.sm_missed || sm_missed_now;
+  assign abort_done = drain_end && claimed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -534,6 +543,9 @@ module rlb_mbist_ctrl
         done_q <= 1'b1;
         pass_q <= result_pass;
         fail_q <= !result_pass;
+      end else if (abort_done) begin
+        done_q <= 1'b1;
+        fail_q <= 1'b1;
       end
 
       if (start_win) begin
@@ -616,8 +628,8 @@ module rlb_mbist_ctrl
   // Raise each event in the cycle whose end makes its change visible
   always_comb begin
     stat.events = '0;
-    stat.events[IRQ_DONE] = refuse_done || finish_done;
-    stat.events[IRQ_FAIL] = refuse_done || (finish_done && !result_pass);
+    stat.events[IRQ_DONE] = refuse_done || finish_done || abort_done;
+    stat.events[IRQ_FAIL] = refuse_done || (finish_done && !result_pass) || abort_done;
     stat.events[IRQ_ABORT] = drain_end;
     stat.events[IRQ_CFG_ERR] = refuse_done;
     stat.events[IRQ_START_IGNORED] = start_ignored;

@@ -17,10 +17,12 @@ module rlb_mbist_ctrl_checker
     input logic                        done,
     input logic                        pass,
     input logic                        fail,
+    input logic                        sm_session,
     input logic                        sm_missed,
     input logic                        aborted,
     input logic                        cfg_err,
     input logic [ CFG_ERROR_WIDTH-1:0] cfg_error,
+    input logic                        sm_start_edge,
     input logic                        start_win,
     input logic                        abort_win,
     input logic                        shadow_load,
@@ -89,6 +91,10 @@ module rlb_mbist_ctrl_checker
   a_missed_fails :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(done) && sm_missed |-> fail);
 
+  // Busy includes a tie with an acting abort and the abort's drain
+  a_missed_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sm_start_edge && busy |=> sm_missed);
+
   a_done_event :
   assert property (@(posedge clk) disable iff (!rst_n) events[IRQ_DONE] |=> $rose(done));
 
@@ -123,16 +129,19 @@ module rlb_mbist_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       start_win ##1 !abort_win [* START_TO_BEGIN - 2] |=> bist_active ^ done);
 
-  // An abort arbitrated in R + 2 or R + 3 keeps bist_active and done low through its drain
+  // An abort arbitrated in R + 2 or R + 3 keeps bist_active low through its drain, and done
+  // low unless the session carries a claim of the safety manager
   // Write the two cases apart, because Verilator 5.052 matched only the longer delay of
   // a ##[1:2] antecedent.
   a_aborted_start_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_win ##1 abort_win |=> (!bist_active && !done) [* MAX_RL + 2]);
+      start_win ##1 abort_win |=> (!bist_active && !done) [* MAX_RL + 1] ##1
+      !bist_active && done == (sm_session || sm_missed));
 
   a_late_abort_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_win ##2 abort_win |=> (!bist_active && !done) [* MAX_RL + 2]);
+      start_win ##2 abort_win |=> (!bist_active && !done) [* MAX_RL + 1] ##1
+      !bist_active && done == (sm_session || sm_missed));
 
   // Abort drain
   a_flush_is_abort :
@@ -148,7 +157,15 @@ module rlb_mbist_ctrl_checker
 
   a_drain_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush |-> busy [* MAX_RL + 1] ##1 !busy && !bist_active && aborted && !done);
+      flush |-> (busy && !done) [* MAX_RL + 1] ##1 !busy && !bist_active && aborted);
+
+  // The drain's end answers a claim of the safety manager with done and fail
+  a_abort_claim_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      aborted
+  ) |-> done == (sm_session || sm_missed) && fail == done && !pass && $past(
+      events[IRQ_FAIL]
+  ) == done);
 
   a_drain_no_launch :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -253,10 +270,12 @@ bind rlb_mbist_ctrl rlb_mbist_ctrl_checker #(
     .done(done_q),
     .pass(pass_q),
     .fail(fail_q),
+    .sm_session(flags_q.sm_session),
     .sm_missed(flags_q.sm_missed),
     .aborted(flags_q.aborted),
     .cfg_err(flags_q.cfg_err),
     .cfg_error(cfg_error_q),
+    .sm_start_edge(sm_start_edge),
     .start_win(start_win),
     .abort_win(abort_win),
     .shadow_load(cfg.shadow_load),

@@ -24,6 +24,7 @@ module rlb_mbist_ctrl_cover
     input logic                              drain_end,
     input logic                              finish_done,
     input logic                              refuse_done,
+    input logic                              abort_done,
     input logic                              bist_active,
     input logic                              tail_active,
     input logic                              decide,
@@ -102,6 +103,12 @@ module rlb_mbist_ctrl_cover
   c_start_lost_to_abort :
   cover property (start_request && abort_win);
 
+  c_sm_start_ties_abort :
+  cover property (sm_start_edge && abort_win);
+
+  c_sm_start_in_drain :
+  cover property (sm_start_edge && draining);
+
   c_idle_abort_with_start :
   cover property (abort_request && start_win);
 
@@ -147,6 +154,9 @@ module rlb_mbist_ctrl_cover
 
   c_abort_during_drain :
   cover property (abort_request && draining);
+
+  c_abort_ends_claim :
+  cover property (abort_done);
 
   // Every cause of a refused start
   c_cfg_error_mem_select :
@@ -260,6 +270,7 @@ bind rlb_mbist_ctrl rlb_mbist_ctrl_cover #(
     .drain_end(drain_end),
     .finish_done(finish_done),
     .refuse_done(refuse_done),
+    .abort_done(abort_done),
     .bist_active(bist_active_q),
     .tail_active(tail_q != '0),
     .decide(decide),
