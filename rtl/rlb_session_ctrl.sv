@@ -128,13 +128,14 @@ module rlb_session_ctrl #(
   logic start_ignored;
   logic sm_missed_now;
 
-  // An abort acts only on a busy block, so an idle abort never stops a start
+  // An abort acts only on a busy block, so an idle abort never stops a start. An sm_start
+  // ignored as busy is missed, also when it loses to an abort in the same cycle.
   assign start_request = sm_start_edge | stat.apb_start;
   assign abort_request = sm_abort_edge | stat.apb_abort;
   assign abort_win = abort_request & busy_q;
   assign start_win = start_request & ~busy_q;
   assign start_ignored = (start_request & busy_q) | (sm_start_edge & stat.apb_start);
-  assign sm_missed_now = sm_start_edge & busy_q & ~abort_request;
+  assign sm_missed_now = sm_start_edge & busy_q;
 
   assign cfg.shadow_load = start_win;
 
@@ -437,6 +438,9 @@ module rlb_session_ctrl #(
   logic finish_done;
   logic missed;
   logic result_pass;
+  logic claim;
+  logic abort_done;
+  logic fail_done;
 
   assign decide = state_q == ST_DECIDE;
   assign refuse = decide && !start_q;
@@ -444,6 +448,12 @@ module rlb_session_ctrl #(
   assign finish_done = finish && !abort_win;
   assign missed = flags_q.sm_missed || sm_missed_now;
   assign result_pass = sig.match && !missed;
+
+  // A session whose start came from sm_start, or that missed one, carries a claim of the
+  // safety manager, and an abort answers that claim with done and fail
+  assign claim = flags_q.sm_session || missed;
+  assign abort_done = abort_win && claim;
+  assign fail_done = refuse_done || abort_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -466,7 +476,7 @@ module rlb_session_ctrl #(
         done_q <= 1'b0;
         pass_q <= 1'b0;
         fail_q <= 1'b0;
-      end else if (refuse_done) begin
+      end else if (fail_done) begin
         done_q <= 1'b1;
         fail_q <= 1'b1;
       end else if (finish_done) begin
@@ -536,8 +546,8 @@ module rlb_session_ctrl #(
   // Raise each event one cycle ahead of its visible change
   always_comb begin
     stat.events = '0;
-    stat.events.done = refuse_done || finish_done;
-    stat.events.fail = refuse_done || (finish_done && !result_pass);
+    stat.events.done = fail_done || finish_done;
+    stat.events.fail = fail_done || (finish_done && !result_pass);
     stat.events.aborted = abort_win;
     stat.events.cfg_err = refuse;
     stat.events.start_ignored = start_ignored;

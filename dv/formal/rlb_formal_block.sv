@@ -100,6 +100,9 @@ module rlb_formal_block #(
   // Abort to idle
   if (PROVE_ABORT) begin : g_abort
     // Find the aborts that act, in their arbitration cycle Q + 1
+    logic sm_start_q;
+    logic sm_start_prev;
+    logic sm_start_edge;
     logic sm_abort_q;
     logic sm_abort_prev;
     logic abort_acted;
@@ -110,16 +113,45 @@ module rlb_formal_block #(
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        sm_start_q <= 1'b0;
+        sm_start_prev <= 1'b0;
         sm_abort_q <= 1'b0;
         sm_abort_prev <= 1'b0;
       end else begin
+        sm_start_q <= sm_start;
+        sm_start_prev <= sm_start_q;
         sm_abort_q <= sm_abort;
         sm_abort_prev <= sm_abort_q;
       end
     end
 
+    assign sm_start_edge = sm_start_q && !sm_start_prev;
+
     assign abort_acted = ((sm_abort_q && !sm_abort_prev) || dut.stat_bus.apb_abort) &&
         dut.stat_bus.busy;
+
+    // Follow the claim of the safety manager: a session started by sm_start, or one that
+    // missed an sm_start, the one that loses to the acting abort included
+    logic claim;
+    logic claimed;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        claim <= 1'b0;
+      end else if (dut.cfg_bus.shadow_load) begin
+        claim <= sm_start_edge;
+      end else if (sm_start_edge && dut.stat_bus.busy) begin
+        claim <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        claimed <= 1'b0;
+      end else if (abort_acted) begin
+        claimed <= claim || sm_start_edge;
+      end
+    end
 
     // Hold quiet from Q + 3 until a later start reaches its ctl.start cycle
     // settled also ends at the winning start, because the units leave idle from then on.
@@ -144,10 +176,13 @@ module rlb_formal_block #(
         assert (!abort_cleared || (!dut.stat_bus.busy && dut.stat_bus.flags.aborted &&
                                    dut.ctl_bus.clear));
 
+        // From Q + 2 until the next winning start: done and fail with a claim, else no result
+        abort_result :
+        assert (!(abort_cleared || settled) || (done == claimed && fail == claimed && !pass));
+
         // From Q + 3: the ports and every unit interface at idle
         ports_idle :
-        assert (!quiet || (!bist_active && scan_en == '0 && cut_clk_en == '0 && chan_out == '0 &&
-                           !done && !pass && !fail));
+        assert (!quiet || (!bist_active && scan_en == '0 && cut_clk_en == '0 && chan_out == '0));
         session_strobes_idle :
         assert (!quiet || (!dut.ctl_bus.shift_go && !dut.ctl_bus.unload_en &&
                            !dut.ctl_bus.capture_arm && !dut.ctl_bus.pattern_step &&

@@ -147,6 +147,24 @@ module rlb_formal_session
   logic busy_prev;
   logic done_prev;
   logic refused_result;
+  logic abort_acts;
+  logic claim;
+  logic claimed;
+  logic tie_lost;
+
+  assign abort_acts = abort_request && stat_bus.busy;
+
+  // A session carries a claim of the safety manager when sm_start started it or it missed
+  // one, the sm_start that loses to an acting abort included
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim <= 1'b0;
+    end else if (cfg_bus.shadow_load) begin
+      claim <= sm_edge;
+    end else if (sm_edge && stat_bus.busy) begin
+      claim <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,9 +175,13 @@ module rlb_formal_session
       busy_prev <= 1'b0;
       done_prev <= 1'b0;
       refused_result <= 1'b0;
+      claimed <= 1'b0;
+      tie_lost <= 1'b0;
     end else begin
       win_delay   <= {win_delay[1:0], cfg_bus.shadow_load};
-      abort_delay <= {abort_delay[1:0], abort_request && stat_bus.busy};
+      abort_delay <= {abort_delay[1:0], abort_acts};
+      claimed <= claim || sm_edge;
+      tie_lost <= sm_edge && abort_acts;
       if (cfg_bus.shadow_load) won_by_sm <= sm_edge;
       both_requests <= sm_edge && apb_start && !stat_bus.busy;
       busy_prev <= stat_bus.busy;
@@ -204,6 +226,14 @@ module rlb_formal_session
       refused_by_rule :
       assert (!(decision_cycle && not_aborted && refuse_rule) || (done && fail && !bist_active));
       refused_result_held : assert (!refused_result || (done && fail && !pass));
+
+      // An abort answers a claim with done and fail in Q + 2, and leaves no result without one
+      abort_result :
+      assert (!abort_delay[0] || (done == claimed && fail == claimed && !pass));
+      abort_events :
+      assert (!abort_acts || (stat_bus.events.done == (claim || sm_edge) &&
+                              stat_bus.events.fail == (claim || sm_edge)));
+      tie_sets_missed : assert (!tie_lost || stat_bus.flags.sm_missed);
     end
   end
 

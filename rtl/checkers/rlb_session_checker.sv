@@ -35,6 +35,7 @@ module rlb_session_checker #(
     input logic                           seed_load,
     input logic                           pattern_step,
     input logic                           event_done,
+    input logic                           event_fail,
     input logic                           deterministic,
     input logic                           await_first,
     input logic                           sync_ready,
@@ -57,8 +58,13 @@ module rlb_session_checker #(
   localparam int TAIL_LENGTH = rlb_pkg::tree_stages(NUM_CHAINS, NUM_CHANNELS) + 4;
 
   logic quiet;
-  assign quiet = !bist_active && !done && !pass && !fail && !start && !shift_go && !unload_en &&
-      !capture_arm && !seed_load && !pattern_step;
+  assign quiet = !bist_active && !start && !shift_go && !unload_en && !capture_arm && !seed_load &&
+      !pattern_step;
+
+  // With an acting abort: the session carries a claim of the safety manager when its start
+  // came from sm_start or it missed one, the sm_start that loses to the abort included
+  logic claim;
+  assign claim = sm_session || sm_missed || sm_start_edge;
 
   // Result ports
   a_pass_fail_exclusive :
@@ -70,8 +76,9 @@ module rlb_session_checker #(
   a_result_needs_done :
   assert property (@(posedge clk) disable iff (!rst_n) !done |-> !pass && !fail);
 
+  // Only an abort with a claim raises done in Q + 2, while bist_active still follows the schedule
   a_active_done_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bist_active && done));
+  assert property (@(posedge clk) disable iff (!rst_n) bist_active && done |-> clear);
 
   a_missed_fails :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(done) && sm_missed |-> fail);
@@ -146,7 +153,39 @@ module rlb_session_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) abort_win |=> clear && !busy);
 
   a_abort_no_done :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_win |=> !$rose(done));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_win && !claim |=> !done && !pass && !fail);
+
+  a_abort_claim_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_win && claim |=> done && fail && !pass);
+
+  a_abort_claim_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_win |-> event_done == claim && event_fail == claim);
+
+  a_tie_sets_missed :
+  assert property (@(posedge clk) disable iff (!rst_n) sm_start_edge && abort_win |=> sm_missed);
+
+  // The result that an abort leaves in Q + 2 holds until the next start wins
+  logic abort_result_q;
+  logic abort_claim_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_result_q <= 1'b0;
+      abort_claim_q  <= 1'b0;
+    end else if (shadow_load) begin
+      abort_result_q <= 1'b0;
+    end else if (abort_win) begin
+      abort_result_q <= 1'b1;
+      abort_claim_q  <= claim;
+    end
+  end
+
+  a_abort_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_result_q |-> done == abort_claim_q && fail == abort_claim_q && !pass);
 
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,6 +363,7 @@ bind rlb_session_ctrl rlb_session_checker #(
     .seed_load(seed_load_q),
     .pattern_step(pattern_step_q),
     .event_done(stat.events.done),
+    .event_fail(stat.events.fail),
     .deterministic(deterministic),
     .await_first(await_first_q),
     .sync_ready(ctl.sync_ready),

@@ -17,6 +17,8 @@ module rlb_session_cover #(
     input logic                                                   apb_abort,
     input logic                                                   sm_abort,
     input logic                                                   busy,
+    input logic                                                   sm_session,
+    input logic                                                   sm_missed,
     input logic                                                   start_win,
     input logic                                                   abort_win,
     input logic                                                   refuse,
@@ -88,6 +90,14 @@ module rlb_session_cover #(
 
   c_sm_start_lost_to_abort :
   cover property (sm_start_edge && abort_win);
+
+  // An abort that ends a session carrying a claim of the safety manager, and one whose only
+  // claim is the sm_start that loses to it
+  c_abort_ends_claimed_session :
+  cover property (abort_win && (sm_session || sm_missed));
+
+  c_abort_claimed_by_tie :
+  cover property (abort_win && sm_start_edge && !sm_session && !sm_missed);
 
   c_start_in_last_busy_cycle :
   cover property (start_request && busy && finish);
@@ -182,6 +192,8 @@ bind rlb_session_ctrl rlb_session_cover #(
     .apb_abort(stat.apb_abort),
     .sm_abort(sm_abort_q),
     .busy(busy_q),
+    .sm_session(flags_q.sm_session),
+    .sm_missed(flags_q.sm_missed),
     .start_win(start_win),
     .abort_win(abort_win),
     .refuse(refuse),
