@@ -778,9 +778,9 @@ its interface specification.
      - What it checks
      - Make target
    * - Reference model self-test
-     - hand-worked cycle numbers, address orders, backgrounds and repair
-       cases, and the analyzers against an exhaustive search on random fail
-       maps
+     - hand-worked cycle numbers, address orders, backgrounds, repair cases
+       and aborts with and without a claim of the safety manager, and the
+       analyzers against an exhaustive search on random fail maps
      - ``make mbist-model-test``
    * - Analyzer testbench
      - ``rlb_mbist_bira`` in every spare configuration, 10,000 random fail
@@ -841,6 +841,12 @@ bound checkers. After each session it reads back ``STATUS``, ``CFG_ERROR``,
 ``LOG_DROPPED``, and the repair registers, and checks the log identity. Each
 pass prints a ``PASS_CYCLES`` line with its slots, its measured length and its
 budget. The design review table names the test of each review finding.
+
+A safety-manager scoreboard follows every rise of ``sm_start``. It needs a rise
+of ``done`` in cycle *R* + 2 or later, and no later than the arbitration cycle
+of the next start that wins, and that ``done`` may show ``pass`` only at the
+normal end of the session that the ``sm_start`` started. A reset by ``rst_n``
+drops the rises that wait.
 
 Coverage
 ~~~~~~~~
@@ -975,6 +981,30 @@ cycle, and its register reads with the specification's rules. You run one with
        while a session runs
      - ``setup_in_session``
      - small, soc
+   * - An APB session aborted after an ``sm_start`` ignored as busy, lost to
+       the abort in the same cycle, or arbitrated in a drain cycle, with
+       ``done`` and ``fail`` in *Q* + 3 + ``MAX_RL``, and an ``sm_start``
+       served in that cycle
+     - ``missed_abort``, ``abort_start_tie``, ``drain_start``
+     - small, soc
+   * - Software aborts of ``sm_start`` sessions in a pass, in *R* + 2,
+       *R* + 3 and *E* - 1, accepted, refused and in repair mode
+     - ``abort_sm_session``
+     - small, soc
+   * - ``sm_start`` rises and aborts placed at random over sessions, against
+       the safety-manager scoreboard
+     - ``sm_random``
+     - small, soc, multi3
+   * - A second abort, an APB start, a W1C of ``ABORT`` and ``rst_n`` in the
+       drain of a session that no ``sm_start`` claims
+     - ``drain_meet``
+     - small, soc
+
+The block does not yet end an aborted session that the safety manager claims
+with ``done`` and ``fail``. The runs of ``missed_abort``, ``abort_start_tie``,
+``drain_start``, ``abort_sm_session`` and ``sm_random``, and those of other
+tests whose sessions carry such a claim, are therefore marked ``known`` in the
+test list, and the known issues name them.
 
 Cover points
 ~~~~~~~~~~~~

@@ -1251,6 +1251,21 @@ static int all_good(void)
     return 1;
 }
 
+/* An aborted session that the safety manager claims ends with done and fail. A missed
+   sm_start claims it only while SM_MISSED shows by the drain's end. */
+static int abort_claimed(void)
+{
+    if (!g.aborted)
+        return 0;
+    if (g.from_sm)
+        return 1;
+    for (int n = 0; n < g.num_missed; n++) {
+        if (g.missed[n] + 2 <= g.abort_end)
+            return 1;
+    }
+    return 0;
+}
+
 /* First cycle in which the block is no longer busy */
 static int64_t busy_end(void)
 {
@@ -1274,6 +1289,10 @@ int mbm_expect_top(int64_t cycle, int *bist_active, int *done, int *pass, int *f
         *done = 1;
         *pass = g.accepted && all_good();
         *fail = !*pass;
+    }
+    if (abort_claimed() && cycle >= g.abort_end) {
+        *done = 1;
+        *fail = 1;
     }
     return 0;
 }
@@ -1314,7 +1333,7 @@ uint32_t mbm_irq_events(int64_t cycle)
     if (!g.accepted && !g.early_abort && cycle == g.b)
         bits |= MBM_IRQ_CFG_ERR;
     if (g.aborted && cycle == g.abort_end)
-        bits |= MBM_IRQ_ABORT;
+        bits |= MBM_IRQ_ABORT | (abort_claimed() ? MBM_IRQ_DONE | MBM_IRQ_FAIL : 0);
     for (int n = 0; n < g.num_missed; n++) {
         if (cycle == g.missed[n] + 2)
             bits |= MBM_IRQ_START_IGNORED;
@@ -1388,7 +1407,9 @@ int mbm_pass(void)
 
 int mbm_fail(void)
 {
-    return g.reset_cycle < 0 && g.completed && !(g.accepted && all_good());
+    if (g.reset_cycle >= 0)
+        return 0;
+    return (g.completed && !(g.accepted && all_good())) || abort_claimed();
 }
 
 uint32_t mbm_status(void)

@@ -119,7 +119,7 @@ uint32_t mbm_cfg_check(void);                   /* CFG_ERROR that the current re
 /* Session prediction */
 uint32_t mbm_predict(int64_t r_cycle, int from_sm, int64_t abort_q); /* once per session, drives the model side; CFG_ERROR */
 int mbm_reset_at(int64_t cycle);                /* rst_n low in this cycle of the session: replay up to it, no results; 0 or -1 */
-void mbm_note_sm_missed(int64_t request_cycle); /* an sm_start of this request cycle was ignored while busy */
+void mbm_note_sm_missed(int64_t request_cycle); /* sm_start of this request cycle ignored, busy or lost to an abort */
 
 /* Expected pins of memory m in a cycle at or after R; 0, or -1 before R or without a session */
 int mbm_expect(int m, int64_t cycle, int *test_en, int *ce, int *we, uint32_t *addr, uint64_t *wdata,

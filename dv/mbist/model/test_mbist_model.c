@@ -478,7 +478,7 @@ static void test_abort_restart(void)
                    &i1);
         CHECK(!test_en, "mem_test_en low in Q + 3 + MAX_RL");
         mbm_expect_top(q + 4, &active, &done, &pass, &fail);
-        CHECK(!active && !done && !pass && !fail, "no result after an abort");
+        CHECK(!active && !done && !pass && !fail, "no result after an APB session's abort");
         CHECK(mbm_status() == MBM_STATUS_ABORTED, "STATUS %x", mbm_status());
         CHECK(mbm_irq_events(q + 4) == MBM_IRQ_ABORT, "IRQ in Q + 3 + MAX_RL");
         CHECK(mbm_mem_status(0) == 0 && mbm_repair_word(0, 0) == 0, "nothing committed");
@@ -692,15 +692,18 @@ static void test_abort_edges(void)
     mbm_expect(0, 4, &test_en, &ce, &we, &addr, &wdata, &row_en, &r0, &r1, &io_en, &i0, &i1);
     CHECK(!active && test_en, "test mode but no session begins in B");
     CHECK(mbm_status_at(5) == (MBM_STATUS_BUSY | MBM_STATUS_SM_SESSION) &&
-              mbm_status_at(6) == (MBM_STATUS_ABORTED | MBM_STATUS_SM_SESSION),
+              mbm_status_at(6) == (MBM_STATUS_ABORTED | MBM_STATUS_SM_SESSION |
+                                   MBM_STATUS_DONE | MBM_STATUS_FAIL),
           "STATUS around the abort end");
+    CHECK(mbm_irq_events(6) == (MBM_IRQ_ABORT | MBM_IRQ_DONE | MBM_IRQ_FAIL),
+          "sm_start session aborted in R + 3: IRQ %x", mbm_irq_events(6));
 
     mbm_set_cfg(session_cfg(0, 0, 0, 0, 6), 0x1, 0);
     CHECK(mbm_predict(100, 0, 101) == MBM_CFG_MEM_SELECT, "refused start");
     CHECK(mbm_irq_events(104) == 0 && mbm_status_at(104) == MBM_STATUS_BUSY &&
               mbm_cfg_error() == 0,
           "refused start aborted in R + 2 leaves CFG_ERR clear in B");
-    CHECK(mbm_end_cycle() == 105 && !mbm_fail(), "refused start aborted: no done");
+    CHECK(mbm_end_cycle() == 105 && !mbm_fail(), "refused APB start aborted: no done");
 
     /* A failing read in Q - RL counts and one in Q does not */
     for (int64_t q = 790; q <= 791; q++) {
@@ -731,6 +734,114 @@ static void test_abort_edges(void)
     CHECK(mbm_aborted() && !mbm_fail() && !mbm_pass(), "abort in E - 1 acts");
     mbm_predict(2 * e, 0, (2 * e - 1000) + e - 1);
     CHECK(!mbm_aborted() && mbm_pass(), "abort in E finds the block idle");
+}
+
+/* Check the result ports in the last drain cycle and the first idle one */
+static void check_abort_end(int64_t end, int claimed, const char *name)
+{
+    int active, done, pass, fail;
+
+    mbm_expect_top(end - 1, &active, &done, &pass, &fail);
+    CHECK(!done && !pass && !fail, "%s: result before Q + 3 + MAX_RL", name);
+    mbm_expect_top(end, &active, &done, &pass, &fail);
+    CHECK(!active && done == claimed && !pass && fail == claimed,
+          "%s: done/pass/fail %d%d%d in Q + 3 + MAX_RL", name, done, pass, fail);
+    CHECK(mbm_end_cycle() == end && mbm_aborted(), "%s: end %" PRId64, name, mbm_end_cycle());
+    CHECK(mbm_fail() == claimed && !mbm_pass(), "%s: fail %d pass %d after the session", name,
+          mbm_fail(), mbm_pass());
+}
+
+/* Aborted sessions with and without a claim of the safety manager */
+static void test_abort_claims(void)
+{
+    const uint32_t claim = MBM_STATUS_DONE | MBM_STATUS_FAIL;
+    const uint32_t irq_claim = MBM_IRQ_ABORT | MBM_IRQ_DONE | MBM_IRQ_FAIL;
+    int64_t r, e;
+
+    printf("[test] aborts of sessions that the safety manager claims\n");
+    build_small();
+    mbm_fill(45);
+
+    /* APB session, abort requested in 200 and drained to 204, no claim */
+    mbm_predict(0, 0, 200);
+    check_abort_end(204, 0, "APB session");
+    CHECK(mbm_status_at(204) == MBM_STATUS_ABORTED && mbm_irq_events(204) == MBM_IRQ_ABORT,
+          "APB session: STATUS %x IRQ %x", mbm_status_at(204), mbm_irq_events(204));
+
+    /* sm_start requested in 100 while busy: SM_MISSED from 102 */
+    mbm_predict(1000, 0, 1200);
+    mbm_note_sm_missed(1100);
+    check_abort_end(1204, 1, "missed sm_start");
+    CHECK(mbm_status_at(1101) == MBM_STATUS_BUSY &&
+              mbm_status_at(1102) == (MBM_STATUS_BUSY | MBM_STATUS_SM_MISSED) &&
+              mbm_irq_events(1102) == MBM_IRQ_START_IGNORED,
+          "missed sm_start: STATUS %x %x", mbm_status_at(1101), mbm_status_at(1102));
+    CHECK(mbm_status_at(1204) == (MBM_STATUS_ABORTED | MBM_STATUS_SM_MISSED | claim) &&
+              mbm_irq_events(1204) == irq_claim,
+          "missed sm_start: STATUS %x IRQ %x", mbm_status_at(1204), mbm_irq_events(1204));
+
+    /* sm_start that loses to the abort in the same arbitration cycle */
+    mbm_predict(2000, 0, 2200);
+    mbm_note_sm_missed(2200);
+    check_abort_end(2204, 1, "sm_start in Q");
+    CHECK(mbm_status_at(2201) == MBM_STATUS_BUSY &&
+              mbm_status_at(2202) == (MBM_STATUS_BUSY | MBM_STATUS_SM_MISSED),
+          "sm_start in Q: STATUS %x %x", mbm_status_at(2201), mbm_status_at(2202));
+
+    /* sm_start arbitrated in the last drain cycle, Q + 2 + MAX_RL */
+    mbm_predict(3000, 0, 3200);
+    mbm_note_sm_missed(3202);
+    check_abort_end(3204, 1, "sm_start in the drain");
+    CHECK(mbm_status_at(3203) == MBM_STATUS_BUSY &&
+              mbm_status_at(3204) == (MBM_STATUS_ABORTED | MBM_STATUS_SM_MISSED | claim) &&
+              mbm_irq_events(3204) == (irq_claim | MBM_IRQ_START_IGNORED),
+          "sm_start in the drain: STATUS %x %x IRQ %x", mbm_status_at(3203),
+          mbm_status_at(3204), mbm_irq_events(3204));
+
+    /* Session started by sm_start, aborted in mid-pass */
+    mbm_predict(4000, 1, 4200);
+    check_abort_end(4204, 1, "sm_start session");
+    CHECK(mbm_status_at(4204) == (MBM_STATUS_ABORTED | MBM_STATUS_SM_SESSION | claim),
+          "sm_start session: STATUS %x", mbm_status_at(4204));
+
+    /* sm_start session aborted in E - 1: no done in E, done two cycles later */
+    mbm_predict(5000, 1, -1);
+    e = mbm_end_cycle() - 5000;
+    r = 5000 + e + 100;
+    mbm_predict(r, 1, r + e - 2);
+    check_abort_end(r + e + 2, 1, "sm_start session aborted in E - 1");
+    CHECK(mbm_status_at(r + e) == (MBM_STATUS_BUSY | MBM_STATUS_SM_SESSION) &&
+              mbm_irq_events(r + e) == 0,
+          "abort in E - 1: STATUS %x in E", mbm_status_at(r + e));
+
+    /* Refused sm_start aborted in R + 2: CFG_ERR clear, done and fail after the drain */
+    mbm_set_cfg(session_cfg(0, 0, 0, 0, 6), 0x1, 0);
+    r = 6 * e;
+    mbm_predict(r, 1, r + 1);
+    check_abort_end(r + 5, 1, "refused sm_start aborted in R + 2");
+    CHECK(mbm_status_at(r + 4) == (MBM_STATUS_BUSY | MBM_STATUS_SM_SESSION) &&
+              mbm_irq_events(r + 4) == 0 && mbm_cfg_error() == 0,
+          "refused sm_start aborted in R + 2: STATUS %x in B", mbm_status_at(r + 4));
+    CHECK(mbm_status_at(r + 5) == (MBM_STATUS_ABORTED | MBM_STATUS_SM_SESSION | claim) &&
+              mbm_irq_events(r + 5) == irq_claim,
+          "refused sm_start aborted in R + 2: STATUS %x IRQ %x", mbm_status_at(r + 5),
+          mbm_irq_events(r + 5));
+
+    /* Refused APB start, sm_start arbitrated in R + 2, abort in R + 3 */
+    r = 7 * e;
+    mbm_predict(r, 0, r + 2);
+    mbm_note_sm_missed(r + 1);
+    check_abort_end(r + 6, 1, "refused APB start with a missed sm_start");
+    CHECK(mbm_status_at(r + 3) == (MBM_STATUS_BUSY | MBM_STATUS_SM_MISSED) &&
+              mbm_status_at(r + 6) == (MBM_STATUS_ABORTED | MBM_STATUS_SM_MISSED | claim) &&
+              mbm_cfg_error() == 0,
+          "refused APB start: STATUS %x %x", mbm_status_at(r + 3), mbm_status_at(r + 6));
+
+    /* Accepted APB start aborted in R + 3 stays without a result */
+    mbm_set_cfg(session_cfg(1, 0, 0, 0, 6), 0x1, 0);
+    r = 8 * e;
+    mbm_predict(r, 0, r + 2);
+    check_abort_end(r + 6, 0, "APB start aborted in R + 3");
 }
 
 /* rst_n in mid-session, then a full session from the contents it left */
@@ -813,6 +924,7 @@ int main(void)
     test_repair_delay();
     test_log_arbitration();
     test_abort_edges();
+    test_abort_claims();
     test_reset();
     test_random_maps();
     printf("%d checks, %d failed\n", checks, failures);

@@ -92,6 +92,13 @@ package rlb_mbist_tb_pkg;
     bit pop_replay;
     int popped;
   endclass
+
+  // An sm_start rise and the session it started, if any
+  class sm_request;
+    longint r;
+    session_rec started;
+    longint overtaken = -1;
+  endclass
   // verilator lint_on DECLFILENAME
 
   class rlb_mbist_tb_env;
@@ -100,6 +107,7 @@ package rlb_mbist_tb_pkg;
     string name = "unnamed";
     longint watchdog_cycles = 3000000;
     int errors;
+    int error_limit = 20;
     bit verbose;
 
     // APB master
@@ -169,6 +177,11 @@ package rlb_mbist_tb_pkg;
     longint observed_begin = -1;
     longint observed_done = -1;
 
+    // sm_start rises that still wait for a done rise
+    sm_request sm_waiting[$];
+    bit sm_done_prev;
+    int sm_answered;
+
     // Start whose prediction waits for the arbitration cycle, after the last cycle of the
     // session before it
     longint chain_r = -1;
@@ -204,7 +217,7 @@ package rlb_mbist_tb_pkg;
     function void error(string reason);
       $display("[%0d] ERROR %s", vif.cycle, reason);
       errors++;
-      if (errors > 20) begin
+      if (errors > error_limit) begin
         $display("TEST FAILED %s: too many errors", name);
         $fatal(1, "test failed");
       end
@@ -392,10 +405,7 @@ package rlb_mbist_tb_pkg;
         ADDR_BUILD: return build_word();
         ADDR_CTRL: return 32'(lock) << 8;
         ADDR_STATUS: begin
-          if (live(d)) begin
-            mask[ST_SM_MISSED] = 0;
-            return 32'(mbm_status_at(d));
-          end
+          if (live(d)) return 32'(mbm_status_at(d));
           return held_status;
         end
         ADDR_CFG_ERROR: return live(d) ? 0 : held_cfg_error;
@@ -587,10 +597,11 @@ package rlb_mbist_tb_pkg;
       if (!any_start) return;
       if (abort_acts || busy(c)) begin
         start_ignored_at[c+1] = 1;
-        if (pend_sm_start && !abort_acts) begin
+        if (pend_sm_start) begin
           sess.sm_missed = 1;
           mbm_note_sm_missed(c - 1);
-          note("sm_start ignored while busy");
+          if (abort_acts) note("sm_start lost to an abort");
+          else note("sm_start ignored while busy");
         end
         return;
       end
@@ -602,6 +613,12 @@ package rlb_mbist_tb_pkg;
       sess = pending;
       pending = null;
       sess.started = 1;
+      foreach (sm_waiting[i]) begin
+        if (sm_waiting[i].r == sess.r && sess.from_sm) sm_waiting[i].started = sess;
+        else if (sm_waiting[i].r < sess.r && sm_waiting[i].overtaken < 0) begin
+          sm_waiting[i].overtaken = c;
+        end
+      end
       sessions_run++;
       if (sess.pop_replay) replay_load();
     endfunction
@@ -824,6 +841,37 @@ package rlb_mbist_tb_pkg;
       end
     endfunction
 
+    // Answer every waiting sm_start whose R + 2 has come with a done rise. Its done may
+    // show pass only at the normal end of the session that the sm_start started, and it
+    // must come no later than the arbitration cycle of the next start that wins.
+    function void sm_scoreboard(longint c);
+      bit rise = vif.done === 1'b1 && !sm_done_prev;
+      sm_done_prev = vif.done === 1'b1;
+      for (int i = 0; i < sm_waiting.size() && rise; i++) begin
+        sm_request request = sm_waiting[i];
+        session_rec started = request.started;
+        if (c < request.r + 2) continue;
+        if (vif.pass === 1'b1 && (started == null || started.aborted || started.cfg_error != 0 ||
+                                  started.e != c)) begin
+          error($sformatf("sm_start of cycle %0d answered by done with pass in %0d, but %s",
+                          request.r, c, (started == null) ? "it was ignored" :
+                          $sformatf("its session of cycle %0d did not end there", started.r)));
+        end
+        note($sformatf("sm_start of cycle %0d answered by done in %0d, %s", request.r, c,
+                       (vif.pass === 1'b1) ? "pass" : "fail"));
+        sm_answered++;
+        sm_waiting.delete(i);
+        i--;
+      end
+      for (int i = 0; i < sm_waiting.size(); i++) begin
+        if (sm_waiting[i].overtaken < 0 || c < sm_waiting[i].overtaken) continue;
+        error($sformatf("sm_start of cycle %0d has no done by cycle %0d, where a later start won",
+                        sm_waiting[i].r, sm_waiting[i].overtaken));
+        sm_waiting.delete(i);
+        i--;
+      end
+    endfunction
+
     // Outputs in a cycle after rst_n took effect
     function void check_reset_outputs(longint c);
       if (vif.pready !== 0 || vif.pslverr !== 0 || vif.bist_active !== 0 || vif.done !== 0 ||
@@ -918,6 +966,8 @@ package rlb_mbist_tb_pkg;
         end
         update_repair(c);
         reset_registers();
+        sm_waiting.delete();
+        sm_done_prev = 0;
         return;
       end
 
@@ -932,6 +982,7 @@ package rlb_mbist_tb_pkg;
       end
       check_pins(c);
       check_top(c);
+      sm_scoreboard(c);
 
       // Staging registers before this cycle's decision
       staged_cfg = '{session_cfg, background, pause_cycles};
@@ -942,6 +993,11 @@ package rlb_mbist_tb_pkg;
       vif.sm_abort = sm_abort_at.exists(c);
       cur_sm_start = vif.sm_start && !sm_start_prev;
       sm_start_prev = vif.sm_start;
+      if (cur_sm_start) begin
+        sm_request request = new();
+        request.r = c;
+        sm_waiting.push_back(request);
+      end
       cur_sm_abort = vif.sm_abort && !sm_abort_prev;
       sm_abort_prev = vif.sm_abort;
 

@@ -39,6 +39,7 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("build=%s", build_name));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("error_limit=%d", error_limit));
     verbose = $test$plusargs("verbose");
     name = test;
     process::self().srandom(seed);
@@ -112,6 +113,12 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
       "repair_reset_end": test_repair_reset_end();
       "abort_read": test_abort_read();
       "log_full_pop": test_log_full_pop();
+      "missed_abort": test_missed_abort();
+      "abort_start_tie": test_abort_start_tie();
+      "drain_start": test_drain_start();
+      "abort_sm_session": test_abort_sm_session();
+      "sm_random": test_sm_random();
+      "drain_meet": test_drain_meet();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -124,6 +131,7 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
     if (mbm_dut_errors() != 0) error($sformatf("%0d memory accesses outside the array or order",
                                                mbm_dut_errors()));
     if (mbm_model_errors() != 0) error($sformatf("model error: %s", mbm_error_text()));
+    foreach (sm_waiting[i]) error($sformatf("sm_start of cycle %0d has no done", sm_waiting[i].r));
     if (errors != 0) begin
       $display("TEST FAILED %s seed %0d: %0d errors", name, seed, errors);
       $fatal(1, "test failed");
@@ -2329,6 +2337,413 @@ class rlb_mbist_tb_tests extends rlb_mbist_tb_env;
       readback(s);
     end
     note("restart after the aborts");
+    run_session(0);
+  endtask
+
+  // Aborts of sessions that the safety manager claims
+
+  localparam bit [31:0] STATUS_CLAIMED_ABORT = 32'h0000_001A;  // ABORTED, DONE, FAIL
+
+  // Raise sm_start in cycle r for one to three cycles; the cycles it stays high
+  function int raise_sm_start(longint r);
+    int hold = int'($urandom_range(3, 1));
+    for (int n = 0; n < hold; n++) sm_start_at[r+longint'(n)] = 1;
+    return hold;
+  endfunction
+
+  // Wait until just after the rising edge that begins cycle target
+  task wait_exact(longint target);
+    while (vif.cycle < target) begin
+      @(posedge vif.clk);
+      #1;
+    end
+  endtask
+
+  // Compare the result ports in the last drain cycle and in Q + 3 + MAX_RL with the rule
+  task check_abort_end(longint q, bit claimed);
+    longint last = q + 2 + longint'(build.max_rl);
+    if (vif.cycle > last) begin
+      error($sformatf("abort end of Q=%0d checked too late, in cycle %0d", q, vif.cycle));
+      return;
+    end
+    wait_exact(last);
+    if (vif.done !== 1'b0 || vif.pass !== 1'b0 || vif.fail !== 1'b0) begin
+      error($sformatf("Q + 2 + MAX_RL = %0d: done/pass/fail %0d%0d%0d, expected 000", last,
+                      vif.done, vif.pass, vif.fail));
+    end
+    wait_exact(last + 1);
+    if (vif.done !== claimed || vif.pass !== 1'b0 || vif.fail !== claimed ||
+        vif.bist_active !== 1'b0) begin
+      error($sformatf("Q + 3 + MAX_RL = %0d: bist_active/done/pass/fail %0d%0d%0d%0d, %s 0%0d0%0d",
+                      last + 1, vif.bist_active, vif.done, vif.pass, vif.fail, "expected",
+                      claimed, claimed));
+    end else begin
+      note($sformatf("Q + 3 + MAX_RL = %0d: done and fail %s", last + 1,
+                     choose(claimed, "rose", "stayed low")));
+    end
+  endtask
+
+  // Read a register and compare it with a value worked out from the rule
+  task expect_register(bit [15:0] addr, bit [31:0] expected, string what);
+    bit [31:0] value;
+    read(addr, value);
+    if (value !== expected) begin
+      error($sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, value, expected));
+    end
+  endtask
+
+  // Check the model's abort timing before relying on it
+  function void check_predicted_abort(session_rec s, longint q);
+    if (!s.aborted || s.e != q + 3 + longint'(build.max_rl)) begin
+      error($sformatf("model: abort of Q=%0d ends in %0d, aborted %0d", q, s.e, s.aborted));
+    end
+  endfunction
+
+  // APB go/no-go session, an sm_start ignored 20 to 220 cycles later, an APB abort after it
+  task test_missed_abort();
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    for (int round = 0; round < 3; round++) begin
+      session_rec s;
+      longint r;
+      longint t;
+      longint q;
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      t = r + longint'($urandom_range(220, 20));
+      q = t + longint'($urandom_range(100, 3));
+      note($sformatf("round %0d: APB start R=%0d, sm_start in %0d, APB abort Q=%0d", round, r, t,
+                     q));
+      s = predict(r, 0, q);
+      check_predicted_abort(s, q);
+      request_start(0, r);
+      void'(raise_sm_start(t));
+      if (q >= t + 5) void'(post(ADDR_STATUS, 0, 0, t + 2));
+      request_abort(0, q);
+      check_abort_end(q, 1);
+      expect_register(ADDR_STATUS, STATUS_CLAIMED_ABORT | 32'h80, "STATUS after the abort");
+      expect_register(ADDR_IRQ_STATUS, 32'h17, "IRQ_STATUS after the abort");
+      wait_until(s.e + 2);
+      readback(s);
+    end
+    note("restart without a missed sm_start");
+    run_session(0);
+  endtask
+
+  // Abort and sm_start arbitrated in the same cycle while busy: the abort acts and the
+  // sm_start sets SM_MISSED. An APB start lost the same way sets no SM_MISSED.
+  task test_abort_start_tie();
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    for (int round = 0; round < 4; round++) begin
+      session_rec s;
+      longint r;
+      longint q;
+      bit abort_sm = round % 2 != 0;
+      bit apb_start = round == 3;
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      q = r + longint'($urandom_range(200, 10));
+      note($sformatf("round %0d: %s and %s both in Q=%0d of an APB session", round,
+                     choose(abort_sm, "sm_abort", "APB abort"),
+                     choose(apb_start, "APB start", "sm_start"), q));
+      s = predict(r, 0, q);
+      check_predicted_abort(s, q);
+      request_start(0, r);
+      request_abort(abort_sm, q);
+      if (apb_start) void'(post(ADDR_CTRL, 1, 32'h1, q));
+      else void'(raise_sm_start(q));
+      void'(post(ADDR_STATUS, 0, 0, q + 3));
+      check_abort_end(q, !apb_start);
+      expect_register(ADDR_STATUS, apb_start ? 32'h10 : STATUS_CLAIMED_ABORT | 32'h80,
+                      "STATUS after the abort");
+      expect_register(ADDR_IRQ_STATUS, apb_start ? 32'h14 : 32'h17, "IRQ_STATUS after the abort");
+      wait_until(s.e + 2);
+      readback(s);
+    end
+    note("restart after the ties");
+    run_session(1);
+  endtask
+
+  // sm_start arbitrated in each drain cycle of an APB session's abort, up to Q + 2 + MAX_RL,
+  // then one arbitrated in Q + 3 + MAX_RL, which is served
+  task test_drain_start();
+    int rl = build.max_rl;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    for (int offset = 1; offset <= rl + 2; offset++) begin
+      session_rec s;
+      session_rec next;
+      longint r;
+      longint q;
+      bit abort_sm = $urandom_range(1) != 0;
+      bit served = offset == rl + 2;
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      q = r + longint'($urandom_range(150, 10));
+      note($sformatf("%s in Q=%0d, sm_start arbitrated in Q + %0d, %s",
+                     choose(abort_sm, "sm_abort", "APB abort"), q, offset + 1,
+                     choose(served, "served", "in the drain")));
+      s = predict(r, 0, q);
+      check_predicted_abort(s, q);
+      request_start(0, r);
+      request_abort(abort_sm, q);
+      if (served) chain_start(1, q + longint'(offset));
+      else void'(raise_sm_start(q + longint'(offset)));
+      check_abort_end(q, !served);
+      if (served) begin
+        wait_chained(q + longint'(offset), next);
+        wait_until(next.e + 2);
+        readback(next);
+        expect_register(ADDR_STATUS, 32'h46, "STATUS after the served sm_start");
+      end else begin
+        expect_register(ADDR_STATUS, STATUS_CLAIMED_ABORT | 32'h80, "STATUS after the abort");
+        wait_until(s.e + 2);
+        readback(s);
+      end
+    end
+  endtask
+
+  // Software aborts sessions that sm_start started, go/no-go and repair, in a pass, in
+  // R + 2, in R + 3 and in E - 1, and a refused one in R + 3
+  task test_abort_sm_session();
+    session_rec timeline;
+    longint length;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    for (int m = 0; m < build.num_mems; m++) repairable_faults(m);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    note("reference sm_start session for the timeline");
+    start(1, timeline);
+    wait_until(timeline.e + 2);
+    readback(timeline);
+    length = timeline.e - timeline.r;
+    for (int round = 0; round < 6; round++) begin
+      session_rec s;
+      longint r;
+      longint q;
+      string where;
+      bit refused = round == 5;
+      configure(session_word(refused ? 8'h0 : 8'(all_mems()), round == 1, 0, 0, 2), 32'h1);
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      case (round)
+        0, 1: begin
+          q = r + 4 + longint'($urandom_range(int'(length / 2), 8));
+          where = "in a pass";
+        end
+        2: begin
+          q = r + 1;
+          where = "arbitrated in R + 2";
+        end
+        3, 5: begin
+          q = r + 2;
+          where = "arbitrated in R + 3";
+        end
+        default: begin
+          q = r + length - 2;
+          where = "arbitrated in E - 1";
+        end
+      endcase
+      note($sformatf("APB abort %s of %s %s session started by sm_start", where,
+                     choose(refused, "a refused", "an accepted"),
+                     choose(round == 1, "repair", "go/no-go")));
+      s = predict(r, 1, q);
+      check_predicted_abort(s, q);
+      void'(raise_sm_start(r));
+      request_abort(0, q);
+      if (round == 4) begin
+        wait_exact(r + length);
+        if (vif.done !== 1'b0) error("done rose in E despite the abort in E - 1");
+      end
+      check_abort_end(q, 1);
+      expect_register(ADDR_STATUS, STATUS_CLAIMED_ABORT | 32'h40, "STATUS after the abort");
+      expect_register(ADDR_CFG_ERROR, 0, "CFG_ERROR after the abort");
+      wait_until(s.e + 2);
+      readback(s);
+    end
+    note("restart after the aborts");
+    configure(session_word(8'(all_mems()), 1, 0, 0, 2), 32'h1);
+    run_session(1);
+  endtask
+
+  // Random sm_start and abort placement over short go/no-go sessions, answered by the
+  // safety-manager scoreboard. The first five iterations place aborts in R + 2 and R + 3
+  // of accepted and refused sm starts and in E - 1, the rest are drawn.
+  task test_sm_random();
+    int rl = build.max_rl;
+    int iterations = (build.num_mems > 1) ? 12 : 16;
+    int forced_placement[5] = '{1, 2, 1, 2, 4};
+    bit forced_refused[5] = '{0, 0, 1, 1, 0};
+    int answered_before;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    for (int iteration = 0; iteration < iterations; iteration++) begin
+      session_rec s;
+      session_rec next;
+      longint r;
+      longint e;
+      longint q = -1;
+      longint extra[$];
+      int hold = 0;
+      int placement = int'($urandom_range(6));
+      bit from_sm = $urandom_range(2) != 0;
+      bit refused = $urandom_range(3) == 0;
+      bit abort_sm;
+      bit chain = $urandom_range(3) == 0;
+      bit [7:0] select;
+      string text;
+      if (iteration < 5) begin
+        placement = forced_placement[iteration];
+        refused = forced_refused[iteration];
+        from_sm = 1;
+      end
+
+      // Memories, faults and configuration
+      do select = 8'($urandom) & 8'(all_mems()); while (select == 0);
+      for (int m = 0; m < build.num_mems; m++) begin
+        mbm_clear_faults(m);
+        if ($urandom_range(2) == 0) stuck(m, random_row(m) % 4, random_col(m), random_bit(m), 1);
+      end
+      configure(session_word(refused ? 8'h0 : select, 0, 0, 0, 2), 32'h1);
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      e = refused ? r + 4 : r + short_slots(select, 1) + longint'(rl) + 11;
+
+      // Abort placement: none, R + 2, R + 3, in the session, E - 1, or E where it finds
+      // the block idle
+      case (placement)
+        0: q = -1;
+        1: q = r + 1;
+        2: q = r + 2;
+        3: q = (e - r > 8) ? r + 3 + longint'($urandom_range(int'(e - r) - 6)) : r + 2;
+        4: q = e - 2;
+        5: q = e - 1;
+        default: q = -1;
+      endcase
+      abort_sm = (!from_sm && q >= 0 && q < r + 3) || $urandom_range(1) != 0;
+      text = $sformatf("iteration %0d: %s %s start R=%0d, E=%0d", iteration,
+                       choose(refused, "refused", "accepted"), source_name(from_sm), r, e);
+      if (q >= 0) begin
+        text = {text, $sformatf(", %s Q=%0d", choose(abort_sm, "sm_abort", "APB abort"), q)};
+      end
+      s = predict(r, from_sm, q);
+      if (q < 0 || q == e - 1) begin
+        if (s.aborted || s.e != e) begin
+          error($sformatf("model: session ends in %0d, the rule %0d", s.e, e));
+        end
+      end else begin
+        check_predicted_abort(s, q);
+      end
+      if (from_sm) hold = raise_sm_start(r);
+      else request_start(0, r);
+      if (q >= 0) request_abort(abort_sm, q);
+
+      // sm_start rises while busy: random ones, one in Q, one in the last drain cycle,
+      // each a single cycle with a low cycle before it
+      begin
+        longint first = r + longint'(hold) + 1;
+        longint last = s.e - (chain ? 3 : 2);
+        longint candidates[$];
+        if (s.aborted && q >= first && $urandom_range(1) != 0) candidates.push_back(q);
+        if (s.aborted && $urandom_range(1) != 0) candidates.push_back(s.e - 2);
+        repeat ($urandom_range(3)) begin
+          if (last >= first) begin
+            candidates.push_back(first + longint'($urandom_range(int'(last - first))));
+          end
+        end
+        candidates.sort();
+        foreach (candidates[i]) begin
+          if (candidates[i] < first || candidates[i] > last) continue;
+          if (extra.size() > 0 && candidates[i] <= extra[$] + 1) continue;
+          extra.push_back(candidates[i]);
+          sm_start_at[candidates[i]] = 1;
+        end
+      end
+      if (extra.size() > 0) text = {text, ", sm_start while busy in"};
+      foreach (extra[i]) text = {text, $sformatf(" %0d", extra[i])};
+      if (chain) text = {text, $sformatf(", sm_start served in %0d", s.e - 1)};
+      note(text);
+
+      answered_before = sm_answered;
+      if (chain) begin
+        chain_start(1, s.e - 1);
+        wait_chained(s.e - 1, next);
+        wait_until(next.e + 2);
+        readback(next);
+      end else begin
+        wait_until(s.e + 2);
+        readback(s);
+      end
+      note($sformatf("iteration %0d: %0d sm_start rises answered", iteration,
+                     sm_answered - answered_before));
+      foreach (sm_waiting[i]) error($sformatf("sm_start of cycle %0d has no done after its session",
+                                              sm_waiting[i].r));
+      sm_waiting.delete();
+    end
+  endtask
+
+  // Requests that meet an abort's drain in APB sessions that no sm_start claims: a second
+  // abort, an APB start lost to the abort, a W1C of ABORT and rst_n. done stays low in each.
+  task test_drain_meet();
+    int rl = build.max_rl;
+    write(ADDR_IRQ_ENABLE, 32'h3F);
+    short_algo();
+    early_faults(2);
+    configure(session_word(8'(all_mems()), 0, 0, 0, 2), 32'h1);
+    for (int meet = 0; meet < 5; meet++) begin
+      session_rec s;
+      longint r;
+      longint q;
+      bit [31:0] value;
+      wait_apb_idle();
+      r = vif.cycle + 6;
+      q = r + 10 + longint'($urandom_range(40));
+      s = predict(r, 0, q);
+      check_predicted_abort(s, q);
+      request_start(0, r);
+      case (meet)
+        0: begin
+          note("sm_abort in Q, APB abort arbitrated in the last drain cycle");
+          request_abort(1, q);
+          request_abort(0, q + 1 + longint'(rl));
+        end
+        1: begin
+          note("APB abort in Q, sm_abort arbitrated in the first drain cycle");
+          request_abort(0, q);
+          request_abort(1, q + 1);
+        end
+        2: begin
+          note("sm_abort and APB start in Q");
+          request_abort(1, q);
+          void'(post(ADDR_CTRL, 1, 32'h1, q));
+        end
+        3: begin
+          note("W1C of ABORT in the last drain cycle");
+          request_abort(1, q);
+          void'(post(ADDR_IRQ_STATUS, 1, 32'h4, q + 2 + longint'(rl)));
+        end
+        default: begin
+          note("rst_n in the last drain cycle");
+          request_abort(1, q);
+          reset_pulse(q + 2 + longint'(rl), 2);
+        end
+      endcase
+      if (meet < 4) begin
+        check_abort_end(q, 0);
+        wait_until(s.e + 2);
+        readback(s);
+      end else begin
+        wait_until(q + 8 + longint'(rl));
+        read(ADDR_STATUS, value);
+        mbm_fill(seed + 1);
+        write(ADDR_IRQ_ENABLE, 32'h3F);
+      end
+    end
+    note("restart after the meets");
     run_session(0);
   endtask
 endclass
