@@ -269,25 +269,6 @@ are its open targets and weaknesses.
        deliberate fault planted in a copy of the RTL (21 properties) or of
        the testbench APB master (2).
      - A limit of the checkers.
-   * - Abort of a session that the safety manager claims
-     - The specification (Aborting a session) ends an aborted session whose
-       start came from ``sm_start``, or that missed an ``sm_start``, with
-       ``done`` and ``fail`` in Q + 3 + MAX_RL, and an ``sm_start`` that loses
-       to an abort in the same cycle sets ``SM_MISSED``. The block does
-       neither yet. The runs of missed_abort, abort_start_tie, drain_start,
-       abort_sm_session and sm_random fail, and so do those of abort_meet,
-       abort_read, irq_meet, log_restart, reset_meet and start_chain, whose
-       sessions or ties carry such a claim. They are marked known in the
-       test list. In each, ``done`` and ``fail`` stay low in Q + 3 + MAX_RL,
-       ``STATUS`` and ``IRQ_STATUS`` lack ``DONE`` and ``FAIL``, the
-       testbench's safety-manager scoreboard finds the ``sm_start`` rise
-       unanswered, and after a tie ``SM_MISSED`` stays clear. They were run
-       against the present block only, and every error that they report is
-       one of these. These runs leave no coverage data while they fail.
-       drain_meet repeats their drain meets in sessions that carry no claim,
-       so ``make mbist-coverage`` still hits every cover point of the block.
-     - The safety manager sees no ``done`` for an ``sm_start`` whose session
-       was aborted.
    * - Fail-log entries without reset
      - The 16 log entries are data flops with no reset. ``make
        gate-test-mbist_small`` shows in Icarus that the head reads zero while

@@ -1000,12 +1000,6 @@ cycle, and its register reads with the specification's rules. You run one with
      - ``drain_meet``
      - small, soc
 
-The block does not yet end an aborted session that the safety manager claims
-with ``done`` and ``fail``. The runs of ``missed_abort``, ``abort_start_tie``,
-``drain_start``, ``abort_sm_session`` and ``sm_random``, and those of other
-tests whose sessions carry such a claim, are therefore marked ``known`` in the
-test list, and the known issues name them.
-
 Cover points
 ~~~~~~~~~~~~
 

@@ -223,8 +223,8 @@ block, and it uses none of the LBIST block's units.
 | Result | Figure | Make target |
 | --- | --- | --- |
 | Reference-model self-test (hand-worked cycle numbers, address orders, backgrounds, MB2 and MB4 cases, aborts with and without a claim of the safety manager, 4,500 random fail maps against the search) | 586 of 586 checks pass | `make mbist-model-test` |
-| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 120 of 151 pass, and the other 31 fail as listed known issues (abort of a session that the safety manager claims) | `make mbist-top-test` |
-| Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 865 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
+| Top-level tests against the model, pin by pin every cycle (small, SoC and two multi-memory builds, random flop values at start, checkers and cover points bound) | 151 of 151 pass | `make mbist-top-test` |
+| Pass length against slots + `MAX_RL` + 7, parallel and serial, go/no-go, analysis and retest passes | equal in all 926 passes (8 or 9 cycles beyond the slots; target at most 16) | `make mbist-top-test` (PASS_CYCLES lines) |
 | Repair analysis, 10,000 random maps per spare configuration (0 to 2 rows by 0 to 2 IOs, 64-bit and 39-bit words), with all spares good and with faulty spares | 360,000 maps, 80,559 repairable: 0 misses, 0 false claims, 0 solutions above the minimum | `make mbist-unit-test` |
 | Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
 | Intra-word coupling at every bit distance of the 64-bit and 39-bit memories | state coupling missed with the solid background alone and detected with the bit-index backgrounds at every distance | `make mbist-top-test` (`intraword_coupling`) |
