@@ -865,9 +865,9 @@ and the cover points of ``rtl/mbist/checkers``. The exclusions are the
 controller's default state arm, the constant functions that only set parameters,
 and the port's background function, whose ``case`` arms end in ``return`` and
 which Verilator 5.052 never counts (``gonogo_clean`` runs every background
-against the model's write data). In the last ``.ci/run``, ``make coverage`` hit
-1,012 of 1,012 lines, 785 of 785 branch arms and 84 of 84 cover points from the
-133 runs of all four builds.
+against the model's write data). After ``make mbist-top-test``, ``make
+mbist-coverage`` hit 1,015 of 1,015 lines, 785 of 785 branch arms and 87 of 87
+cover points from the 151 runs of all four builds.
 
 Test plan
 ~~~~~~~~~

@@ -231,8 +231,8 @@ block, and it uses none of the LBIST block's units.
 | Retention faults with a pause pair | detected | `make mbist-top-test` (`retention`) |
 | SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +529.5 ps (slow corner), +933.3 ps between flops; hold between flops +36.7 ps (fast corner); 31,730 cells, 4,572 flops | `make synth-mbist_soc` (outside CI) |
 | Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +575.8 ps (slow corner); hold between flops +36.7 ps; 13,081 cells, 2,199 flops | `make synth-mbist_small` (outside CI) |
-| Line and branch coverage of `rtl/mbist` from the top-level tests of all four builds, with the listed exclusions | 1,012 of 1,012 lines, 785 of 785 branch arms (target 90% each) | `make test`, then `make coverage` (`mbist-coverage`) |
-| Test-plan cover points | 84 of 84 hit | `make test`, then `make coverage` (`mbist-coverage`) |
+| Line and branch coverage of `rtl/mbist` from the top-level tests of all four builds, with the listed exclusions | 1,015 of 1,015 lines, 785 of 785 branch arms (target 90% each) | `make test`, then `make coverage` (`mbist-coverage`) |
+| Test-plan cover points | 87 of 87 hit | `make test`, then `make coverage` (`mbist-coverage`) |
 | Formal proofs at small sizes (fail log order and counts, APB refusal rules, memory pins and repair outputs) | 3 of 3 proved unbounded, each at two sizes | `make formal` (`mbist_*`) |
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons; one more row left the table because its mutant does not build | `make mbist-mutants` |
 | Small and SoC builds' netlists: `repair_parallel`, `gonogo_faults` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control and repair output known after reset from X | `make gate-test-mbist_small`, `make gate-test-mbist_soc` (outside CI) |
