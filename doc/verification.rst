@@ -25,7 +25,9 @@ from the RTL.
    * - Top-level tests
      - every port every cycle against the model and a predictor of the
        specification's control rules, with CUT, clock-gate, APB, safety-manager
-       and tester models, in the small, large and corner builds
+       and tester models, in the small, large and corner builds. The model's
+       session control gives the arbitration, the busy window, ``done``,
+       ``pass``, ``fail`` and the session flags
      - ``make top-test``
    * - Bound checkers
      - concurrent assertions of every unit (``rtl/checkers``), active in every
@@ -65,8 +67,10 @@ requests that the reset must ignore, and place aborts and second starts in the
 cycles around a snapshot and at both ends of the busy window.
 
 The top-level test list is ``dv/tests/cases/top_tests.list``. A line marked
-``known`` is a listed known issue whose failure does not fail CI. The list has
-none at present.
+``known`` is a listed known issue whose failure does not fail CI. The runs
+marked at present check that an abort answers a claim of the safety manager
+with ``done`` and ``fail`` and that an ``sm_start`` lost to an abort sets
+``SM_MISSED``, which the RTL does not do yet (Known issues).
 
 Coverage
 --------
@@ -84,7 +88,9 @@ checkers still count. Toggle coverage is not collected. The mutant builds take
 coverage, after which ``make coverage`` fails for lack of data.
 
 ``make coverage`` runs no simulation. It needs one data file for every unit test
-and for every top-level test that is not marked ``known``.
+and for every top-level test that is not marked ``known``. A failing top-level
+run writes its data before it stops, so a known run counts up to its first
+mismatch.
 ``scripts/coverage_report.py`` merges the files with ``verilator_coverage``,
 converts them to lcov data and totals the line and branch records of every file
 of ``rtl/`` outside ``rtl/checkers``. The check fails when:
@@ -370,6 +376,35 @@ with ``make build/tb_small/Vtb_top && build/tb_small/Vtb_top +test=NAME +seed=N`
        busy
      - ``plan_collisions``, ``request_rules``
      - small, small1, large
+   * - ``sm_start`` and an abort from either source arbitrated in one cycle
+       while busy, early, in mid-session and in *E* - 1. ``SM_MISSED`` is set
+       and ``done`` and ``fail`` rise in *Q* + 2
+     - ``sm_abort_tie``, ``request_timing``, ``plan_collisions``
+     - small, large
+   * - An APB start in *R*, an ``sm_start`` ignored in *R* + 46, ``CTRL.ABORT``
+       in *R* + 72 and ``CTRL.START`` in *R* + 80 (P = 1, ``L`` =
+       ``LONGEST_CHAIN``). ``done`` and ``fail`` rise in *Q* + 2, which the
+       safety manager takes as its answer, and the second session passes with
+       a rise of its own
+     - ``sm_missed_abort``
+     - small
+   * - ``CTRL.ABORT`` into a session that ``sm_start`` started, in mid-session,
+       in *E* - 1, and in *R* + 2 and *R* + 3 of an accepted and a refused
+       start. ``done`` and ``fail`` rise in *Q* + 2, with ``CFG_ERROR`` only
+       for the refusal aborted in *R* + 3
+     - ``sm_session_abort``, ``abort_restart``, ``infield``,
+       ``cover_abort_refused``
+     - small, small300, large
+   * - Random ``sm_start`` and abort requests over sessions from either source,
+       accepted and refused, with aborts in *R* + 2, *R* + 3, mid-session,
+       *E* - 1 and *E*. A safety-manager scoreboard at the ports requires for
+       every ``sm_start`` rise a rise of ``done`` from its *R* + 2 on, no later
+       than two cycles after the *E* that a session started in its *R* would
+       have, exactly in *E* or *Q* + 2 of the session it started, and ``pass``
+       only when that session ran to *E* with a matching golden and no missed
+       ``sm_start``
+     - ``sm_claim_random``
+     - small, large
    * - A start while busy, from each source, and in the last busy cycle
        and the first idle one
      - ``start_busy``, ``plan_collisions``

@@ -6,8 +6,9 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -std=gnu11 -Wall -Wextra -Werror -fPIC -I$(MODEL_DIR)
 MODEL_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 MODEL_HEADERS := $(MODEL_DIR)/rlb_model.h $(MODEL_DIR)/rlb_poly_table.h
-MODEL_SOURCES := $(MODEL_DIR)/rlb_model.c $(MODEL_DIR)/rlb_encode.c
-MODEL_OBJECTS := $(MODEL_BUILD)/rlb_model.o $(MODEL_BUILD)/rlb_encode.o
+MODEL_SOURCES := $(MODEL_DIR)/rlb_model.c $(MODEL_DIR)/rlb_encode.c $(MODEL_DIR)/rlb_control.c
+MODEL_OBJECTS := $(MODEL_BUILD)/rlb_model.o $(MODEL_BUILD)/rlb_encode.o \
+  $(MODEL_BUILD)/rlb_control.o
 
 # Testbenches import MODEL_PKG and pass MODEL_LIB (an absolute path, because
 # Verilator links from its own folder) to Verilator. The model is

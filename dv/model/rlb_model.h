@@ -246,6 +246,59 @@ int64_t rlb_model_sync(void);
 int64_t rlb_model_sample_cycle(int pattern, int step);
 int rlb_model_sample_slot(int64_t cycle, int *pattern, int *step);
 
+/* Request kinds, by the cycle they are requested in */
+#define RLB_REQ_APB_START (1u << 0)
+#define RLB_REQ_SM_START (1u << 1)
+#define RLB_REQ_ABORT (1u << 2)
+
+/* Outcome of one arbitration */
+#define RLB_ARB_START (1u << 0)
+#define RLB_ARB_FROM_SM (1u << 1)
+#define RLB_ARB_IGNORED (1u << 2)
+#define RLB_ARB_SM_MISSED (1u << 3)
+#define RLB_ARB_ABORT (1u << 4)
+#define RLB_ARB_IDLE_ABORT (1u << 5)
+
+/* STATUS bits that session control sets */
+#define RLB_STATUS_BUSY (1u << 0)
+#define RLB_STATUS_DONE (1u << 1)
+#define RLB_STATUS_PASS (1u << 2)
+#define RLB_STATUS_FAIL (1u << 3)
+#define RLB_STATUS_ABORTED (1u << 4)
+#define RLB_STATUS_CFG_ERR (1u << 5)
+#define RLB_STATUS_SM_SESSION (1u << 6)
+#define RLB_STATUS_SIG_MATCH (1u << 7)
+#define RLB_STATUS_SM_MISSED (1u << 8)
+
+/* IRQ_STATUS events that session control raises */
+#define RLB_IRQ_DONE (1u << 0)
+#define RLB_IRQ_FAIL (1u << 1)
+#define RLB_IRQ_ABORT (1u << 2)
+#define RLB_IRQ_CFG_ERR (1u << 3)
+#define RLB_IRQ_START_IGNORED (1u << 4)
+
+/*
+ * Session control: arbitration, the busy window, the result on done, pass
+ * and fail, and the STATUS, CFG_ERROR and IRQ_STATUS changes of requests.
+ * Call ctrl_cycle once for every cycle in order, with the RLB_REQ_ bits of
+ * the requests whose request cycle is the cycle before. It applies what
+ * earlier cycles decided for this cycle, then arbitrates, and returns the
+ * RLB_ARB_ bits. ctrl_check gives the start check of the last winning start
+ * (CFG_ERROR causes, and E when accepted) before its cycle B, and can move E
+ * later. ctrl_set_match gives the signature comparison before E. status,
+ * cfg_error and events describe the cycle last stepped. ZERO_GUARD and
+ * HIST_FULL are left to the data path.
+ */
+void rlb_model_ctrl_reset(void);
+unsigned rlb_model_ctrl_cycle(int64_t cycle, unsigned requests);
+void rlb_model_ctrl_check(uint32_t causes, int64_t end_cycle);
+void rlb_model_ctrl_set_match(int match);
+int rlb_model_ctrl_busy(int64_t cycle);
+int rlb_model_ctrl_claim(void);
+uint32_t rlb_model_ctrl_status(void);
+uint32_t rlb_model_ctrl_cfg_error(void);
+uint32_t rlb_model_ctrl_events(void);
+
 #ifdef __cplusplus
 }
 #endif

@@ -394,3 +394,49 @@ int rlb_dpi_hist_expected(long long patterns)
 {
     return rlb_model_hist_expected((long)patterns);
 }
+
+/* Session control */
+void rlb_dpi_ctrl_reset(void)
+{
+    rlb_model_ctrl_reset();
+}
+
+int rlb_dpi_ctrl_cycle(long long cycle, int requests)
+{
+    return (int)rlb_model_ctrl_cycle((int64_t)cycle, (unsigned)requests);
+}
+
+void rlb_dpi_ctrl_check(int causes, long long end_cycle)
+{
+    rlb_model_ctrl_check((uint32_t)causes, (int64_t)end_cycle);
+}
+
+void rlb_dpi_ctrl_set_match(int match)
+{
+    rlb_model_ctrl_set_match(match);
+}
+
+int rlb_dpi_ctrl_busy(long long cycle)
+{
+    return rlb_model_ctrl_busy((int64_t)cycle);
+}
+
+int rlb_dpi_ctrl_claim(void)
+{
+    return rlb_model_ctrl_claim();
+}
+
+int rlb_dpi_ctrl_status(void)
+{
+    return (int)rlb_model_ctrl_status();
+}
+
+int rlb_dpi_ctrl_cfg_error(void)
+{
+    return (int)rlb_model_ctrl_cfg_error();
+}
+
+int rlb_dpi_ctrl_events(void)
+{
+    return (int)rlb_model_ctrl_events();
+}

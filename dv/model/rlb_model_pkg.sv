@@ -14,6 +14,17 @@ package rlb_model_pkg;
   localparam int ENCODE_CONFLICT = -1;
   localparam int ENCODE_ZERO = -2;
   localparam int ENCODE_RANGE = -3;
+
+  localparam int REQ_APB_START = 1;
+  localparam int REQ_SM_START = 2;
+  localparam int REQ_ABORT = 4;
+
+  localparam int ARB_START = 1;
+  localparam int ARB_FROM_SM = 2;
+  localparam int ARB_IGNORED = 4;
+  localparam int ARB_SM_MISSED = 8;
+  localparam int ARB_ABORT = 16;
+  localparam int ARB_IDLE_ABORT = 32;
   /* verilator lint_on UNUSEDPARAM */
 
   // Build and tables
@@ -237,5 +248,26 @@ package rlb_model_pkg;
   import "DPI-C" rlb_dpi_hist_pattern = function longint rlb_model_hist_pattern(input int entry);
   import "DPI-C" rlb_dpi_hist_expected = function int rlb_model_hist_expected(
     input longint patterns);
+
+  // Session control
+  // ctrl_cycle steps one cycle, in order, with the REQ_ bits of the requests
+  // of the cycle before, and returns the ARB_ bits of its arbitration. Give
+  // the start check with ctrl_check (CFG_ERROR causes, E from the first
+  // cycle) before B, and the signature comparison with ctrl_set_match before
+  // E. status (STATUS bits 8:0), cfg_error and events (IRQ_STATUS bits 4:0
+  // set in the cycle) describe the cycle last stepped.
+  import "DPI-C" rlb_dpi_ctrl_reset = function void rlb_model_ctrl_reset();
+  import "DPI-C" rlb_dpi_ctrl_cycle = function int rlb_model_ctrl_cycle(
+    input longint cycle,
+    input int requests);
+  import "DPI-C" rlb_dpi_ctrl_check = function void rlb_model_ctrl_check(
+    input int causes,
+    input longint end_cycle);
+  import "DPI-C" rlb_dpi_ctrl_set_match = function void rlb_model_ctrl_set_match(input int match);
+  import "DPI-C" rlb_dpi_ctrl_busy = function int rlb_model_ctrl_busy(input longint cycle);
+  import "DPI-C" rlb_dpi_ctrl_claim = function int rlb_model_ctrl_claim();
+  import "DPI-C" rlb_dpi_ctrl_status = function int rlb_model_ctrl_status();
+  import "DPI-C" rlb_dpi_ctrl_cfg_error = function int rlb_model_ctrl_cfg_error();
+  import "DPI-C" rlb_dpi_ctrl_events = function int rlb_model_ctrl_events();
 
 endpackage

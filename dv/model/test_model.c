@@ -1519,6 +1519,276 @@ static void test_history(void)
     CHECK_EQ(rlb_model_hist_count(), 0, "clear");
 }
 
+/* Session control, stepped cycle by cycle over a list of requests */
+struct ctrl_request {
+    int64_t cycle;
+    unsigned kind;
+};
+
+static const struct ctrl_request *ctrl_requests;
+static int ctrl_request_count;
+static int64_t ctrl_next;
+
+static void ctrl_begin(const struct ctrl_request *requests, int count)
+{
+    rlb_model_ctrl_reset();
+    ctrl_requests = requests;
+    ctrl_request_count = count;
+    ctrl_next = 0;
+}
+
+/* Step up to and including a cycle, and return the outcome of its arbitration */
+static unsigned ctrl_to(int64_t cycle)
+{
+    unsigned outcome = 0;
+
+    while (ctrl_next <= cycle) {
+        unsigned requests = 0;
+
+        for (int n = 0; n < ctrl_request_count; n++)
+            if (ctrl_requests[n].cycle == ctrl_next - 1)
+                requests |= ctrl_requests[n].kind;
+        outcome = rlb_model_ctrl_cycle(ctrl_next, requests);
+        ctrl_next++;
+    }
+    return outcome;
+}
+
+static void ctrl_expect(int64_t cycle, uint32_t status, uint32_t events, const char *what)
+{
+    uint32_t seen_status;
+    uint32_t seen_events;
+
+    ctrl_to(cycle);
+    seen_status = rlb_model_ctrl_status();
+    seen_events = rlb_model_ctrl_events();
+    if (seen_status != status || seen_events != events)
+        printf("  %s in cycle %lld: STATUS 0x%03x events 0x%02x, expected 0x%03x 0x%02x\n", what,
+               (long long)cycle, seen_status, seen_events, status, events);
+    CHECK(seen_status == status && seen_events == events, what);
+}
+
+#define ST_BUSY RLB_STATUS_BUSY
+#define ST_DONE RLB_STATUS_DONE
+#define ST_PASS RLB_STATUS_PASS
+#define ST_FAIL RLB_STATUS_FAIL
+#define ST_ABORTED RLB_STATUS_ABORTED
+#define ST_CFG_ERR RLB_STATUS_CFG_ERR
+#define ST_SM RLB_STATUS_SM_SESSION
+#define ST_MATCH RLB_STATUS_SIG_MATCH
+#define ST_MISSED RLB_STATUS_SM_MISSED
+#define EV_DONE RLB_IRQ_DONE
+#define EV_FAIL RLB_IRQ_FAIL
+#define EV_ABORT RLB_IRQ_ABORT
+#define EV_CFG RLB_IRQ_CFG_ERR
+#define EV_IGNORED RLB_IRQ_START_IGNORED
+
+/*
+ * Small build, P = 1, L = 512, N = 1, SETTLE 2, one simultaneous pulse: F0 =
+ * B + 4, a period of 512 + 2 + 1 + 4 = 519, T1 = B + 4 + 519 + 511 = B + 1034
+ * and E = T1 + D + 2 = B + 1039 with D = 3. A start requested in 100 is
+ * arbitrated in 101, busy from 102 with B = 104 and E = 1143.
+ */
+#define CASE_LENGTH 1039
+
+/* Accept the start of R = request, ending in E = R + 4 + CASE_LENGTH */
+static void ctrl_accept(int64_t request, int match)
+{
+    ctrl_to(request + 2);
+    rlb_model_ctrl_check(0, request + 4 + CASE_LENGTH);
+    rlb_model_ctrl_set_match(match);
+}
+
+static void test_control_missed_abort(void)
+{
+    /* sm_start missed in R + 46, APB abort in R + 72, APB start in R + 80 */
+    static const struct ctrl_request requests[] = {
+        {100, RLB_REQ_APB_START}, {146, RLB_REQ_SM_START}, {172, RLB_REQ_ABORT},
+        {180, RLB_REQ_APB_START}};
+
+    build_small();
+    configure(0, 2, 0xFF, 0, 0, 0, 512, 1);
+    CHECK_EQ(rlb_model_end_cycle(), CASE_LENGTH, "E - B of P = 1, L = 512");
+
+    ctrl_begin(requests, 4);
+    CHECK_EQ(ctrl_to(101), RLB_ARB_START, "APB start wins in 101");
+    ctrl_expect(101, 0, 0, "missed abort");
+    ctrl_accept(100, 1);
+    ctrl_expect(102, ST_BUSY, 0, "missed abort");
+    CHECK_EQ(ctrl_to(147), RLB_ARB_IGNORED | RLB_ARB_SM_MISSED, "sm_start ignored in 147");
+    ctrl_expect(148, ST_BUSY | ST_MISSED, EV_IGNORED, "missed abort");
+    CHECK_EQ(ctrl_to(173), RLB_ARB_ABORT, "abort acts in 173");
+    ctrl_expect(173, ST_BUSY | ST_MISSED, 0, "missed abort");
+
+    /* The missed sm_start is the claim, so done and fail rise in Q + 2 = 174 */
+    ctrl_expect(174, ST_DONE | ST_FAIL | ST_ABORTED | ST_MISSED, EV_DONE | EV_FAIL | EV_ABORT,
+                "missed abort");
+    CHECK_EQ(rlb_model_ctrl_claim(), 1, "missed sm_start claims the session");
+    ctrl_expect(180, ST_DONE | ST_FAIL | ST_ABORTED | ST_MISSED, 0, "missed abort");
+
+    /* The second session is a later rise of done */
+    CHECK_EQ(ctrl_to(181), RLB_ARB_START, "second APB start wins in 181");
+    ctrl_accept(180, 1);
+    ctrl_expect(182, ST_BUSY, 0, "second session");
+    ctrl_expect(1222, ST_BUSY, 0, "second session");
+    ctrl_expect(1223, ST_DONE | ST_PASS | ST_MATCH, EV_DONE, "second session");
+}
+
+static void test_control_ties(void)
+{
+    /* APB abort decided in the cycle in which sm_start rises, while busy */
+    static const struct ctrl_request tie[] = {
+        {100, RLB_REQ_APB_START}, {146, RLB_REQ_SM_START}, {146, RLB_REQ_ABORT}};
+
+    /* CTRL.ABORT into a session that sm_start started, and the same after an APB start */
+    static const struct ctrl_request sm_session[] = {{100, RLB_REQ_SM_START}, {172, RLB_REQ_ABORT}};
+    static const struct ctrl_request apb_session[] = {{100, RLB_REQ_APB_START}, {172, RLB_REQ_ABORT}};
+
+    /* Starts that meet while idle */
+    static const struct ctrl_request idle[] = {
+        {100, RLB_REQ_SM_START}, {100, RLB_REQ_ABORT}, {1200, RLB_REQ_SM_START},
+        {1200, RLB_REQ_APB_START}};
+
+    ctrl_begin(tie, 3);
+    ctrl_accept(100, 1);
+    CHECK_EQ(ctrl_to(147), RLB_ARB_ABORT | RLB_ARB_IGNORED | RLB_ARB_SM_MISSED,
+             "abort and sm_start arbitrated together");
+    ctrl_expect(147, ST_BUSY, 0, "tie");
+    ctrl_expect(148, ST_DONE | ST_FAIL | ST_ABORTED | ST_MISSED,
+                EV_DONE | EV_FAIL | EV_ABORT | EV_IGNORED, "tie");
+
+    ctrl_begin(sm_session, 2);
+    CHECK_EQ(ctrl_to(101), RLB_ARB_START | RLB_ARB_FROM_SM, "sm_start wins in 101");
+    ctrl_accept(100, 1);
+    ctrl_expect(102, ST_BUSY | ST_SM, 0, "sm session abort");
+    ctrl_expect(173, ST_BUSY | ST_SM, 0, "sm session abort");
+    ctrl_expect(174, ST_DONE | ST_FAIL | ST_ABORTED | ST_SM, EV_DONE | EV_FAIL | EV_ABORT,
+                "sm session abort");
+
+    ctrl_begin(apb_session, 2);
+    ctrl_accept(100, 1);
+    ctrl_expect(174, ST_ABORTED, EV_ABORT, "APB session abort");
+    CHECK_EQ(rlb_model_ctrl_claim(), 0, "APB session has no claim");
+
+    ctrl_begin(idle, 4);
+    CHECK_EQ(ctrl_to(101), RLB_ARB_IDLE_ABORT | RLB_ARB_START | RLB_ARB_FROM_SM,
+             "idle abort beside sm_start");
+    ctrl_accept(100, 1);
+    ctrl_expect(102, ST_BUSY | ST_SM, 0, "idle abort");
+    ctrl_expect(1143, ST_DONE | ST_PASS | ST_MATCH | ST_SM, EV_DONE, "idle abort");
+    CHECK_EQ(ctrl_to(1201), RLB_ARB_START | RLB_ARB_FROM_SM | RLB_ARB_IGNORED,
+             "sm_start beats the APB start while idle");
+    ctrl_expect(1202, ST_BUSY | ST_SM, EV_IGNORED, "tie while idle");
+}
+
+static void test_control_end(void)
+{
+    /* Aborts arbitrated in E - 1 and E = 1143 */
+    static const struct ctrl_request apb_last[] = {{100, RLB_REQ_APB_START}, {1141, RLB_REQ_ABORT}};
+    static const struct ctrl_request sm_last[] = {{100, RLB_REQ_SM_START}, {1141, RLB_REQ_ABORT}};
+    static const struct ctrl_request sm_after[] = {{100, RLB_REQ_SM_START}, {1142, RLB_REQ_ABORT}};
+
+    /* sm_start arbitrated in E - 1, in E, and in Q + 2 of an abort */
+    static const struct ctrl_request missed_last[] = {
+        {100, RLB_REQ_APB_START}, {1141, RLB_REQ_SM_START}};
+    static const struct ctrl_request served_at_end[] = {
+        {100, RLB_REQ_APB_START}, {1142, RLB_REQ_SM_START}};
+    static const struct ctrl_request after_abort[] = {
+        {100, RLB_REQ_APB_START}, {172, RLB_REQ_ABORT}, {173, RLB_REQ_SM_START}};
+
+    ctrl_begin(apb_last, 2);
+    ctrl_accept(100, 1);
+    CHECK_EQ(ctrl_to(1142), RLB_ARB_ABORT, "abort acts in E - 1");
+    ctrl_expect(1143, ST_ABORTED, EV_ABORT, "APB session, abort in E - 1");
+
+    ctrl_begin(sm_last, 2);
+    ctrl_accept(100, 1);
+    ctrl_expect(1143, ST_DONE | ST_FAIL | ST_ABORTED | ST_SM, EV_DONE | EV_FAIL | EV_ABORT,
+                "sm session, abort in E - 1");
+
+    ctrl_begin(sm_after, 2);
+    ctrl_accept(100, 1);
+    CHECK_EQ(ctrl_to(1143), RLB_ARB_IDLE_ABORT, "abort in E finds the block idle");
+    ctrl_expect(1143, ST_DONE | ST_PASS | ST_MATCH | ST_SM, EV_DONE, "sm session, abort in E");
+
+    ctrl_begin(missed_last, 2);
+    ctrl_accept(100, 1);
+    CHECK_EQ(ctrl_to(1142), RLB_ARB_IGNORED | RLB_ARB_SM_MISSED, "sm_start in E - 1 ignored");
+    ctrl_expect(1143, ST_DONE | ST_FAIL | ST_MATCH | ST_MISSED, EV_DONE | EV_FAIL | EV_IGNORED,
+                "sm_start missed in E - 1");
+
+    ctrl_begin(served_at_end, 2);
+    ctrl_accept(100, 1);
+    CHECK_EQ(ctrl_to(1143), RLB_ARB_START | RLB_ARB_FROM_SM, "sm_start in E served");
+    ctrl_expect(1143, ST_DONE | ST_PASS | ST_MATCH, EV_DONE, "sm_start in E");
+    ctrl_expect(1144, ST_BUSY | ST_SM, 0, "sm_start in E");
+
+    ctrl_begin(after_abort, 3);
+    ctrl_accept(100, 1);
+    CHECK_EQ(ctrl_to(174), RLB_ARB_START | RLB_ARB_FROM_SM, "sm_start in Q + 2 served");
+    ctrl_expect(174, ST_ABORTED, EV_ABORT, "sm_start in Q + 2");
+    ctrl_expect(175, ST_BUSY | ST_SM, 0, "sm_start in Q + 2");
+}
+
+/* Start refused with SETTLE 0 (bit 2), B = R + 4 = 104 */
+static void ctrl_refuse(int64_t request)
+{
+    ctrl_to(request + 2);
+    rlb_model_ctrl_check(RLB_CFG_SETTLE, -1);
+}
+
+static void test_control_refused(void)
+{
+    static const struct ctrl_request sm_r2[] = {{100, RLB_REQ_SM_START}, {101, RLB_REQ_ABORT}};
+    static const struct ctrl_request sm_r3[] = {{100, RLB_REQ_SM_START}, {102, RLB_REQ_ABORT}};
+    static const struct ctrl_request apb_r2[] = {{100, RLB_REQ_APB_START}, {101, RLB_REQ_ABORT}};
+    static const struct ctrl_request apb_r3[] = {{100, RLB_REQ_APB_START}, {102, RLB_REQ_ABORT}};
+    static const struct ctrl_request apb_missed[] = {
+        {100, RLB_REQ_APB_START}, {101, RLB_REQ_SM_START}};
+
+    /* Abort arbitrated in R + 2: B = Q + 3, nothing of the refusal shows */
+    ctrl_begin(sm_r2, 2);
+    ctrl_refuse(100);
+    ctrl_expect(103, ST_DONE | ST_FAIL | ST_ABORTED | ST_SM, EV_DONE | EV_FAIL | EV_ABORT,
+                "sm refusal, abort in R + 2");
+    ctrl_expect(104, ST_DONE | ST_FAIL | ST_ABORTED | ST_SM, 0, "sm refusal, abort in R + 2");
+    CHECK_EQ(rlb_model_ctrl_cfg_error(), 0, "CFG_ERROR after an abort in R + 2");
+
+    /* Abort arbitrated in R + 3: B = Q + 2 still shows the causes */
+    ctrl_begin(sm_r3, 2);
+    ctrl_refuse(100);
+    ctrl_expect(103, ST_BUSY | ST_SM, 0, "sm refusal, abort in R + 3");
+    ctrl_expect(104, ST_DONE | ST_FAIL | ST_ABORTED | ST_CFG_ERR | ST_SM,
+                EV_DONE | EV_FAIL | EV_ABORT | EV_CFG, "sm refusal, abort in R + 3");
+    CHECK_EQ(rlb_model_ctrl_cfg_error(), RLB_CFG_SETTLE, "CFG_ERROR after an abort in R + 3");
+
+    ctrl_begin(apb_r2, 2);
+    ctrl_refuse(100);
+    ctrl_expect(103, ST_ABORTED, EV_ABORT, "APB refusal, abort in R + 2");
+    ctrl_expect(104, ST_ABORTED, 0, "APB refusal, abort in R + 2");
+
+    ctrl_begin(apb_r3, 2);
+    ctrl_refuse(100);
+    ctrl_expect(104, ST_ABORTED | ST_CFG_ERR, EV_ABORT | EV_CFG, "APB refusal, abort in R + 3");
+    CHECK_EQ(rlb_model_ctrl_cfg_error(), RLB_CFG_SETTLE, "CFG_ERROR of an APB refusal");
+
+    /* sm_start ignored in the busy window of a refusal */
+    ctrl_begin(apb_missed, 2);
+    ctrl_refuse(100);
+    ctrl_expect(103, ST_BUSY | ST_MISSED, EV_IGNORED, "sm_start missed by a refusal");
+    ctrl_expect(104, ST_DONE | ST_FAIL | ST_CFG_ERR | ST_MISSED, EV_DONE | EV_FAIL | EV_CFG,
+                "sm_start missed by a refusal");
+}
+
+static void test_control(void)
+{
+    printf("session control\n");
+    test_control_missed_abort();
+    test_control_ties();
+    test_control_end();
+    test_control_refused();
+}
+
 int main(void)
 {
     test_galois();
@@ -1545,6 +1815,7 @@ int main(void)
     test_masking();
     test_masked_session();
     test_history();
+    test_control();
 
     if (failures) {
         printf("TEST FAILED model: %d mismatches, first: %s\n", failures, first_failure);

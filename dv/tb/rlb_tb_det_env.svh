@@ -155,6 +155,7 @@
         det_sync = c;
         rlb_model_set_sync(c - sess_b);
         sess_e = sess_b + rlb_model_end_cycle();
+        rlb_model_ctrl_check(0, sess_e);
         note($sformatf("sync event Y = %0d (B+%0d), F0 = %0d, E = %0d", c, c - sess_b,
                        sess_b + rlb_model_first_pulse(0), sess_e));
       end

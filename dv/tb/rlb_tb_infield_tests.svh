@@ -433,7 +433,7 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
     read_results();
     check_history(cfg.pattern_count, "after four in-field sessions");
 
-    note("sm_abort in mid-shift, then a restart with the same signature");
+    note("sm_abort in mid-shift answers the request with done and fail, then a restart");
     request = vif.cycle + 4;
     sm_request_at(request);
     sm_session_of(request, "aborted session", end_cycle);
@@ -441,12 +441,20 @@ class rlb_tb_infield_tests extends rlb_tb_topup_tests;
     sm_abort_pulse(abort_cycle);
     wait_until(abort_cycle + 6);
     if (!sess_aborted) fail("sm_abort did not act");
-    if (vif.done || vif.bist_active) fail("done or bist_active high after the abort");
+    if (!vif.done || vif.pass || !vif.fail || vif.bist_active) begin
+      fail($sformatf("done/pass/fail %0d%0d%0d bist_active %0d after the abort", vif.done,
+                     vif.pass, vif.fail, vif.bist_active));
+    end
     locked_traffic();
     read(ADDR_STATUS, value);
-    if (!value[ST_ABORTED]) fail("STATUS.ABORTED clear after sm_abort");
-    if (sm_done_at.exists(request)) fail("done rose for the aborted session");
-    sm_given_up[request] = 1;
+    if (!value[ST_ABORTED] || !value[ST_DONE] || !value[ST_FAIL] || !value[ST_SM_SESSION]) begin
+      fail($sformatf("STATUS 0x%03h after sm_abort", value));
+    end
+    if (!sm_done_at.exists(request) || sm_done_at[request] != abort_cycle + 2 ||
+        sm_pass_at[request] || !sm_fail_at[request]) begin
+      fail("the safety manager did not see done and fail in Q + 2 of its aborted session");
+    end
+    note($sformatf("safety manager sees done with fail in cycle %0d, Q + 2", sm_done_at[request]));
 
     request = vif.cycle + 4;
     sm_request_at(request);

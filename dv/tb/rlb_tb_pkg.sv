@@ -6,6 +6,8 @@
 package rlb_tb_pkg;
   import rlb_model_pkg::*;
 
+  import "DPI-C" function void rlb_tb_save_coverage();
+
   typedef struct {
     int num_chains;
     int max_chain_length;
@@ -157,8 +159,6 @@ package rlb_tb_pkg;
     bit [6:0] irq_status;
     bit [6:0] irq_status_prev;
     bit [6:0] irq_clear_pending;
-    longint last_ignored = -100;
-    bit start_ignored_at[longint];
     bit [63:0] sig_captured;
     bit sig_captured_known = 1'b1;
 
@@ -208,7 +208,7 @@ package rlb_tb_pkg;
     bit [10:0] exp_flags;
     bit [31:0] exp_cfg_error;
     longint abort_idle_at = -1;
-    longint abort_event_at = -1;
+    bit [6:0] control_events;
 
     // Unload results by the cycle they become visible
     longint chan_cycle[$];
@@ -246,6 +246,7 @@ package rlb_tb_pkg;
       failed = 1'b1;
       $display("[%0d] ERROR %s", vif.cycle, reason);
       $display("TEST FAILED %s: %s", name, reason);
+      rlb_tb_save_coverage();
       $fatal(1, "test failed");
     endfunction
 
@@ -432,7 +433,7 @@ package rlb_tb_pkg;
         t.expect_data = 32'(lock) << 8;
       end else if (addr == ADDR_STATUS) begin
         t.expect_data = 32'(status_value(c));
-        t.expect_mask = 32'(status_known(c));
+        t.expect_mask = 32'h7FF;
       end else if (addr == ADDR_CFG_ERROR) begin
         t.expect_data = exp_cfg_error;
       end else if (addr == ADDR_IRQ_STATUS) begin
@@ -472,12 +473,6 @@ package rlb_tb_pkg;
       value[ST_PASS] = exp_pass;
       value[ST_FAIL] = exp_fail;
       return value;
-    endfunction
-
-    function bit [10:0] status_known(longint c);
-      bit [10:0] known = 11'h7FF;
-      if (c >= last_ignored && c <= last_ignored + 2) known[ST_SM_MISSED] = 0;
-      return known;
     endfunction
 
     // Advance the APB master by one cycle
@@ -552,30 +547,57 @@ package rlb_tb_pkg;
       endcase
     endfunction
 
-    // Arbitrate the requests of the previous cycle
-    function void arbitrate(longint c);
-      bit abort_request = pend_apb_abort || pend_sm_abort;
-      bit any_start = pend_apb_start || pend_sm_start;
-      bit is_busy = busy(c);
+    // Step the model's session control through cycle c and take its ports, flags and events
+    function int control_step(longint c);
+      int requests = 0;
+      int outcome;
+      bit [10:0] status;
+      if (pend_apb_start) requests |= REQ_APB_START;
+      if (pend_sm_start) requests |= REQ_SM_START;
+      if (pend_apb_abort || pend_sm_abort) requests |= REQ_ABORT;
+      if (rlb_model_ctrl_busy(c) != int'(busy(c))) begin
+        fail($sformatf("cycle %0d: the testbench's busy window (%0d) differs from the model's",
+                       c, busy(c)));
+      end
+      outcome = rlb_model_ctrl_cycle(c, requests);
+      status = 11'(rlb_model_ctrl_status());
+      exp_done = status[ST_DONE];
+      exp_pass = status[ST_PASS];
+      exp_fail = status[ST_FAIL];
+      exp_flags[ST_SM_MISSED:ST_ABORTED] = status[ST_SM_MISSED:ST_ABORTED];
+      exp_cfg_error = 32'(rlb_model_ctrl_cfg_error());
+      control_events = 7'(rlb_model_ctrl_events());
+      if (control_events[IRQ_DONE]) begin
+        final_pass = status[ST_PASS];
+        if (status[ST_ABORTED]) note("done rises with fail for an aborted session");
+        else if (final_pass) note("done rises with pass");
+        else note("done rises with fail");
+      end
+      return outcome;
+    endfunction
 
-      // An abort acts only on a busy block, and then it wins over the starts of its cycle
-      if (abort_request && is_busy) begin
+    // Follow the arbitration of the requests of the previous cycle
+    function void arbitrate(longint c);
+      int outcome = control_step(c);
+      int starts = int'(pend_apb_start) + int'(pend_sm_start);
+      bit missed = (outcome & ARB_SM_MISSED) != 0;
+
+      // Record an abort that acts, which wins over the starts of its cycle
+      if ((outcome & ARB_ABORT) != 0) begin
         sess_aborted = 1;
         sess_q = c - 1;
-        abort_event_at = c + 1;
         abort_idle_at = c + 2;
-        note($sformatf("abort acts, Q = %0d", sess_q));
+        if (rlb_model_ctrl_claim() != 0 || missed) begin
+          note($sformatf("abort acts, Q = %0d, with a claim of the safety manager", sess_q));
+        end else begin
+          note($sformatf("abort acts, Q = %0d", sess_q));
+        end
         hist_abort(sess_q);
-        if (any_start) ignore_start(c, 0);
-        return;
       end
-      if (abort_request) note("abort finds the block idle and does nothing");
-      if (!any_start) return;
-      if (pend_sm_start && pend_apb_start) ignore_start(c, 0);
-      if (is_busy) begin
-        ignore_start(c, pend_sm_start);
-        return;
-      end
+      if ((outcome & ARB_IDLE_ABORT) != 0) note("abort finds the block idle and does nothing");
+      if ((outcome & ARB_START) != 0) starts--;
+      for (int n = 0; n < starts; n++) ignore_start(c, missed && pend_sm_start && n == 0);
+      if ((outcome & ARB_START) == 0) return;
 
       // Predict Q + 2 of an aborted session, or its cycle E, from its own record
       if (running(c)) begin
@@ -590,7 +612,7 @@ package rlb_tb_pkg;
       sess_valid = 1;
       sess_checked = 0;
       sess_accepted = 0;
-      sess_from_sm = pend_sm_start;
+      sess_from_sm = (outcome & ARB_FROM_SM) != 0;
       sess_sm_missed = 0;
       sess_aborted = 0;
       sess_r = c - 1;
@@ -603,12 +625,7 @@ package rlb_tb_pkg;
 
     function void ignore_start(longint c, bit missed_sm);
       starts_ignored++;
-      last_ignored = c;
-      start_ignored_at[c+1] = 1;
-      if (missed_sm && sess_valid && !sess_aborted) begin
-        sess_sm_missed = 1;
-        exp_flags[ST_SM_MISSED] = 1;
-      end
+      if (missed_sm) sess_sm_missed = 1;
       note($sformatf("start ignored in arbitration cycle %0d%s", c,
                      missed_sm ? " (sm_start missed)" : ""));
     endfunction
@@ -638,40 +655,30 @@ package rlb_tb_pkg;
         det_accept();
         rlb_model_start();
         sess_e = sess_b + rlb_model_end_cycle();
+        rlb_model_ctrl_check(0, sess_e);
         sessions_accepted++;
         note($sformatf("session accepted, B = %0d, E = %0d, period %0d", sess_b, sess_e,
                        rlb_model_period()));
       end else begin
+        rlb_model_ctrl_check(int'(causes), -1);
         sessions_refused++;
         note($sformatf("start refused, CFG_ERROR 0x%03h", causes));
       end
     endfunction
 
-    // Session events that become visible in cycle c
+    // Data-path events that become visible in cycle c. Session control gives the result, the
+    // session flags and their events after this.
     function bit [6:0] session_events(longint c);
       bit [6:0] events = 0;
-      if (c == abort_event_at) begin
-        exp_flags[ST_ABORTED] = 1;
-        events[IRQ_ABORT] = 1;
-      end
       if (c == abort_idle_at) begin
         exp_chan = 0;
         chan_cycle.delete();
         chan_value.delete();
       end
 
-      // Clear the result and the flags from R + 2 of a start that won arbitration
+      // Clear the data-path flags from R + 2 of a start that won arbitration
       if (sess_valid && c == sess_r + 2) begin
-        exp_done = 0;
-        exp_pass = 0;
-        exp_fail = 0;
-        exp_cfg_error = 0;
-        exp_flags[ST_ABORTED] = 0;
-        exp_flags[ST_CFG_ERR] = 0;
-        exp_flags[ST_SIG_MATCH] = 0;
-        exp_flags[ST_SM_MISSED] = 0;
         exp_flags[ST_ZERO_GUARD] = 0;
-        exp_flags[ST_SM_SESSION] = sess_from_sm;
         hist_start();
       end
       events |= hist_write(c);
@@ -687,37 +694,22 @@ package rlb_tb_pkg;
           sig_value.delete();
           sig_reset_value = 0;
           sig_known = 1;
-        end else begin
-          exp_flags[ST_CFG_ERR] = 1;
-          exp_cfg_error = sess_cfg_error;
-          events[IRQ_CFG_ERR] = 1;
-
-          // An abort acting in B keeps done and fail low
-          if (!sess_aborted) begin
-            exp_done = 1;
-            exp_fail = 1;
-            events[IRQ_DONE] = 1;
-            events[IRQ_FAIL] = 1;
-          end
         end
       end
-      if (sess_valid && sess_checked && sess_accepted && c == sess_e && !sess_aborted) begin
-        final_signature = 64'(rlb_model_signature());
-        final_pass = 1'(rlb_model_expect_pass(int'(sess_sm_missed)));
-        exp_done = 1;
-        exp_pass = final_pass;
-        exp_fail = !final_pass;
-        exp_flags[ST_SIG_MATCH] = 1'(rlb_model_expect_pass(0));
-        events[IRQ_DONE] = 1;
-        events[IRQ_FAIL] = !final_pass;
 
-        // The cycle in which the zero guard shows is not specified, so it is checked from E on
-        if (rlb_model_zero_guard() != 0) begin
-          exp_flags[ST_ZERO_GUARD] = 1;
-          events[IRQ_ZERO_GUARD] = 1;
+      // Give session control the signature comparison in E, before it steps
+      if (sess_valid && sess_checked && sess_accepted && c == sess_e) begin
+        final_signature = 64'(rlb_model_signature());
+        rlb_model_ctrl_set_match(rlb_model_expect_pass(0));
+        if (!sess_aborted) begin
+          // The cycle in which the zero guard shows is not specified, so it is checked from E on
+          if (rlb_model_zero_guard() != 0) begin
+            exp_flags[ST_ZERO_GUARD] = 1;
+            events[IRQ_ZERO_GUARD] = 1;
+          end
+          note($sformatf("session end, signature 0x%016h, golden %s", final_signature,
+                         (rlb_model_expect_pass(0) != 0) ? "equal" : "other"));
         end
-        note($sformatf("session end, signature 0x%016h, %s", final_signature,
-                       final_pass ? "pass" : "fail"));
       end
       if (sess_valid && sess_aborted && c == sess_q + 3) begin
         sig_known = 0;
@@ -839,8 +831,6 @@ package rlb_tb_pkg;
       irq_status = 0;
       irq_status_prev = 0;
       irq_clear_pending = 0;
-      last_ignored = -100;
-      start_ignored_at.delete();
       sm_start_prev = 0;
       sm_abort_prev = 0;
       sig_captured = 0;
@@ -856,7 +846,8 @@ package rlb_tb_pkg;
       exp_flags = 0;
       exp_cfg_error = 0;
       abort_idle_at = -1;
-      abort_event_at = -1;
+      control_events = 0;
+      rlb_model_ctrl_reset();
       chan_cycle.delete();
       chan_value.delete();
       sig_cycle.delete();
@@ -932,9 +923,8 @@ package rlb_tb_pkg;
       events = session_events(c);
       arbitrate(c);
       if (sess_valid && !sess_checked && c == sess_r + 2) check_session(c);
-      irq_status = (irq_status & ~irq_clear_pending) | events;
+      irq_status = (irq_status & ~irq_clear_pending) | events | control_events;
       irq_clear_pending = 0;
-      if (start_ignored_at.exists(c)) irq_status[IRQ_START_IGNORED] = 1;
 
       // Drive this cycle's inputs
       apb_stage(c);
@@ -1070,5 +1060,6 @@ package rlb_tb_pkg;
   `include "rlb_tb_infield_tests.svh"
   `include "rlb_tb_plan_tests.svh"
   `include "rlb_tb_review_tests.svh"
+  `include "rlb_tb_claim_tests.svh"
 endpackage
 // verilator lint_on UNUSEDSIGNAL

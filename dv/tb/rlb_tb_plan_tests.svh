@@ -170,7 +170,8 @@ class rlb_tb_plan_tests extends rlb_tb_infield_tests;
       string sources = $sformatf("%s abort and %s start", abort_by_sm ? "sm" : "APB",
                                  start_by_sm ? "sm" : "APB");
 
-      note({sources, " while busy: the abort acts and the start is ignored"});
+      note({sources, " while busy: the abort acts and the start is ignored",
+            start_by_sm ? ", so done and fail rise in Q + 2" : ""});
       write(ADDR_IRQ_STATUS, 32'h7F);
       start_apb(request);
       wait_until(sess_r + 3);
@@ -181,11 +182,14 @@ class rlb_tb_plan_tests extends rlb_tb_infield_tests;
       if (starts_ignored != ignored + 1) fail({sources, " while busy: the start was not ignored"});
       wait_cycles(4);
       read(ADDR_STATUS, value);
-      if (!value[ST_ABORTED] || value[ST_SM_MISSED] || value[ST_DONE] || value[ST_BUSY]) begin
+      if (!value[ST_ABORTED] || value[ST_SM_MISSED] != start_by_sm ||
+          value[ST_DONE] != start_by_sm || value[ST_FAIL] != start_by_sm || value[ST_PASS] ||
+          value[ST_BUSY]) begin
         fail($sformatf("%s while busy: STATUS 0x%03h", sources, value));
       end
       read(ADDR_IRQ_STATUS, value);
-      if (!value[IRQ_ABORT] || !value[IRQ_START_IGNORED]) begin
+      if (!value[IRQ_ABORT] || !value[IRQ_START_IGNORED] || value[IRQ_DONE] != start_by_sm ||
+          value[IRQ_FAIL] != start_by_sm) begin
         fail($sformatf("%s while busy: IRQ_STATUS 0x%02h", sources, value));
       end
 
@@ -254,7 +258,7 @@ class rlb_tb_plan_tests extends rlb_tb_infield_tests;
       end
     end
 
-    note("abort arbitrated in E - 1 acts and done stays low, in E it finds the block idle");
+    note("abort in E - 1 of an APB session acts and done stays low, in E it finds the block idle");
     for (int offset = 2; offset >= 1; offset--) begin
       bit slverr;
       start_apb(request);

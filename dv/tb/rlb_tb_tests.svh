@@ -297,7 +297,8 @@ class rlb_tb_tests extends rlb_tb_env;
   endtask
 
   // Abort requested in R + 1 to R + 4, so that the clear meets B - 1 to B + 2, then a restart.
-  // The start and the abort come from different sources, so they can be one cycle apart.
+  // The start and the abort come from different sources, so they can be one cycle apart. A
+  // session started by sm_start carries a claim, so its abort raises done and fail.
   task early_abort_and_restart(session_cfg_t cfg, int offset, bit by_sm,
                                bit [63:0] reference_signature);
     longint request;
@@ -305,6 +306,7 @@ class rlb_tb_tests extends rlb_tb_env;
     bit [31:0] status;
     bit [31:0] irq;
     bit slverr;
+    bit claim = !by_sm;
     program_cfg(cfg);
     write(ADDR_IRQ_STATUS, 32'h7F);
     request = vif.cycle + 4;
@@ -330,8 +332,9 @@ class rlb_tb_tests extends rlb_tb_env;
     end
     read(ADDR_STATUS, status);
     read(ADDR_IRQ_STATUS, irq);
-    if (!status[ST_ABORTED] || status[ST_BUSY] || status[ST_DONE] || status[ST_FAIL] ||
-        !irq[IRQ_ABORT] || irq[IRQ_DONE]) begin
+    if (!status[ST_ABORTED] || status[ST_BUSY] || status[ST_DONE] != claim ||
+        status[ST_FAIL] != claim || status[ST_PASS] || status[ST_SM_SESSION] != claim ||
+        !irq[IRQ_ABORT] || irq[IRQ_DONE] != claim || irq[IRQ_FAIL] != claim) begin
       fail($sformatf("abort in R + %0d: STATUS 0x%03h IRQ_STATUS 0x%02h", offset, status, irq));
     end
     read_results();
@@ -621,7 +624,7 @@ class rlb_tb_tests extends rlb_tb_env;
     read(ADDR_STATUS, value);
     read(ADDR_IRQ_STATUS, value);
 
-    note("sm_abort and sm_start in one cycle while busy: the abort acts");
+    note("sm_abort and sm_start in one cycle while busy: the abort acts, the sm_start is missed");
     program_cfg(cfg);
     start_apb(request);
     wait_until(sess_b + 40);
@@ -630,6 +633,10 @@ class rlb_tb_tests extends rlb_tb_env;
     sm_start_pulse(request);
     wait_until(request + 8);
     if (!sess_aborted) fail("abort with a same-cycle start did not act");
+    read(ADDR_STATUS, value);
+    if (value[10:0] != 11'h11A) begin
+      fail($sformatf("STATUS 0x%03h after a tie of sm_abort and sm_start, expected 0x11A", value));
+    end
     read_results();
 
     note("abort while idle does nothing");

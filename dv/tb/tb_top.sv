@@ -129,7 +129,7 @@ module tb_top #(
 
   // Run the test named by +test=
   initial begin
-    rlb_tb_pkg::rlb_tb_review_tests tests;
+    rlb_tb_pkg::rlb_tb_claim_tests tests;
     rlb_tb_pkg::build_t build;
     build.num_chains = NUM_CHAINS;
     build.max_chain_length = MAX_CHAIN_LENGTH;
