@@ -780,3 +780,91 @@ of the next, the abort's cycles in every phase and the drain against markers
 in flight, the restart rule, the requests that meet, and the overlap rule. It
 did not check the port timing budgets or sessions with idle words inside a
 slice.
+
+Aborts of sessions that the safety manager claims
+-------------------------------------------------
+
+The safety manager sees only ``sm_start``, ``sm_abort``, ``done``, ``pass`` and
+``fail``, and takes its result from the first rise of ``done`` in cycle *R* + 2
+or later. In both the LBIST and SRAM BIST blocks an abort from APB could leave
+an ``sm_start`` with no ``done`` at all: an APB session that missed an
+``sm_start`` and was then aborted, an abort arbitrated together with the
+``sm_start``, or software aborting a session that ``sm_start`` started. The
+next software session's ``done`` with ``pass`` was then taken as the result of
+a self-test that never ran. Both specifications now make an ``sm_start`` lost
+to an abort, or arbitrated during the SRAM BIST engine's abort drain, set
+``SM_MISSED``, and an abort that ends a session whose start came from
+``sm_start`` or that has ``SM_MISSED`` set raises ``done`` and ``fail`` (LBIST
+in *Q* + 2, SRAM BIST in *Q* + 3 + ``MAX_RL``). A reviewer who had no part in
+the change worked these cases through the requirements, both plans and the
+changed specifications by hand, without the RTL, and found the faults below.
+Every other case worked held: aborts arbitrated in *R* + 1 to *R* + 3, *E* - 1
+and *E*, ``sm_abort`` against APB aborts, ``LOCK``, a second ``sm_start``
+while the first is unanswered, starts in *Q* + 2 and in and after the drain,
+a second abort, the W1C of the interrupt bits, and the abort bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AC1
+     - ``sm_start`` in cycle 100 starts a session, and ``rst_n`` is low in
+       cycle 300. The reset ends the session with no result, and the next
+       software session's ``pass`` is the first ``done`` after the request.
+       The new sentence "every ``sm_start`` is answered by a ``done``"
+       contradicted the Reset sections.
+     - High
+     - Both specifications make the exception plain: a reset ends a session
+       with no result, so the safety manager must see ``rst_n`` and take a
+       reset after its ``sm_start`` as a failed self-test. No pending claim is
+       kept across ``rst_n``, which resets the whole block.
+     - Specification change. The SRAM BIST testbench's safety-manager
+       scoreboard drops an unanswered ``sm_start`` at ``rst_n`` as specified.
+   * - AC2
+     - LBIST: APB start with *R* = 10, ``sm_start`` ignored and ``SM_MISSED``
+       set in 13, abort arbitrated in 13. Starting a session cleared the flags
+       from *R* + 2, but STATUS, CFG_ERROR and Session end said "when a start
+       is accepted or refused", which is *B* = 14. Read that way,
+       ``SM_MISSED`` is gone in 14 and the abort has no claim.
+     - Medium
+     - Every LBIST sentence clears the flags, ``CFG_ERROR`` and the result
+       from cycle *R* + 2 of a start that wins arbitration, as the block does
+       and as the SRAM BIST specification already said.
+     - ``top``: every run compares the flags and ``CFG_ERROR`` read by APB
+       with the model's session control.
+   * - AC3
+     - LBIST: an ``sm_start`` session aborted in mid-shift. "The outputs
+       follow the session schedule up to and including cycle *Q* + 2" kept
+       ``done`` low in *Q* + 2, where the new bullet raised it.
+     - Low
+     - The sentence names the outputs that follow the schedule: ``scan_en``,
+       ``cut_clk_en``, ``chain_si``, ``chan_out`` and ``bist_active``.
+     - ``top`` sm_session_abort and sm_claim_random against the model in
+       every cycle.
+   * - AC4
+     - LBIST: refused APB start with an abort arbitrated in *R* + 3, so *B* =
+       *Q* + 2. Starting a session raises ``done`` and ``fail`` in *B* for a
+       refusal, and the abort text no longer said that they stay low.
+     - Low
+     - The abort text says that ``done`` and ``fail`` rise in *B* only with a
+       claim.
+     - ``top`` cover_abort_refused, with an APB and an ``sm_start`` refusal.
+   * - AC5
+     - An ``sm_start`` session ended by ``sm_abort``: the architecture plan
+       said that an abort leaves ``done``, ``pass`` and ``fail`` low.
+     - Low
+     - The interface specifications are the blocks' specifications and carry
+       the new rule. No unit contract states the result of an abort.
+     - Document change only.
+
+The change itself is covered by ``top`` sm_missed_abort, sm_abort_tie,
+sm_session_abort and sm_claim_random, ``mbist`` missed_abort,
+abort_start_tie, drain_start, abort_sm_session and sm_random, each of which
+failed on the blocks before the change, by the bound assertions
+``a_abort_claim_done`` of both controllers' checkers, and by the proofs
+``formal-session_start``, ``formal-abort_idle`` and ``formal-mbist_pins``.

@@ -19,59 +19,6 @@ Targets not yet met or measured
        chain interface flops account for most of the difference, so the
        layout target takes the large build at 256 chains.
 
-Tests that fail
----------------
-
-The interface specification now has an abort end a session that carries a
-claim of the safety manager with ``done`` and ``fail`` in *Q* + 2, and has an
-``sm_start`` lost to an abort in the same cycle set ``SM_MISSED``. The RTL
-does not do this yet, so the runs below are marked ``known`` in
-``dv/tests/cases/top_tests.list``. Each stops at its first mismatch, which is
-given for the small build with the listed seed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Runs
-     - First failing case
-   * - ``sm_missed_abort`` (small 1, large 2)
-     - APB start in *R*, ``sm_start`` in *R* + 46, ``CTRL.ABORT`` in *R* + 72.
-       In *R* + 74 ``done`` and ``fail`` are expected high, and are seen low.
-   * - ``sm_abort_tie`` (small 1, large 2)
-     - ``sm_start`` and ``CTRL.ABORT`` in *B* + 6 of an APB session. In
-       *Q* + 2 ``done`` and ``fail`` are expected high, and are seen low.
-   * - ``sm_session_abort`` (small 1, large 2)
-     - ``CTRL.ABORT`` in mid-session of a session that ``sm_start`` started.
-       In *Q* + 2 ``done`` and ``fail`` are expected high, and are seen low.
-   * - ``sm_claim_random`` (small 1 to 3, large 4)
-     - Seed 1, case 0: an APB session that missed an ``sm_start``, aborted in
-       *E* - 1. In *E* = *Q* + 2 ``done`` and ``fail`` are expected high, and
-       are seen low.
-   * - ``abort_restart`` (small 1 and 2, small300 3, large 4)
-     - ``sm_start`` in *R*, ``CTRL.ABORT`` arbitrated in *R* + 2. In *B* - 1
-       ``done`` and ``fail`` are expected high, and are seen low.
-   * - ``request_timing`` (small 1)
-     - ``sm_abort`` and ``sm_start`` in one cycle, in *B* + 42 of an APB
-       session. In *Q* + 2 ``done`` and ``fail`` are expected high, and are
-       seen low.
-   * - ``plan_collisions`` (small 1, small1 2)
-     - APB abort and ``sm_start`` in one cycle in mid-session. In *Q* + 2
-       ``done`` and ``fail`` are expected high, and are seen low.
-   * - ``infield`` (small 1 and 2)
-     - ``sm_abort`` in mid-shift of S2 of an in-field session. In *Q* + 2
-       ``done`` and ``fail`` are expected high, and are seen low.
-   * - ``cover_abort_refused`` (small 1)
-     - ``sm_start`` with ``SETTLE`` 0, ``sm_abort`` arbitrated in *R* + 3. In
-       *B* = *Q* + 2 ``done`` and ``fail`` are expected high beside
-       ``CFG_ERROR``, and are seen low.
-   * - ``det_abort_switch`` (small 1, small1 2)
-     - LBIST session from ``sm_start``, ``sm_abort`` arbitrated in *R* + 2.
-       In *B* - 1 ``done`` and ``fail`` are expected high, and are seen low.
-
-A failing run writes its coverage data before it stops, so these runs still
-count in ``make coverage``, up to their first mismatch.
-
 Weaknesses
 ----------
 

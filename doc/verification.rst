@@ -67,10 +67,8 @@ requests that the reset must ignore, and place aborts and second starts in the
 cycles around a snapshot and at both ends of the busy window.
 
 The top-level test list is ``dv/tests/cases/top_tests.list``. A line marked
-``known`` is a listed known issue whose failure does not fail CI. The runs
-marked at present check that an abort answers a claim of the safety manager
-with ``done`` and ``fail`` and that an ``sm_start`` lost to an abort sets
-``SM_MISSED``, which the RTL does not do yet (Known issues).
+``known`` is a listed known issue whose failure does not fail CI. The list has
+none at present.
 
 Coverage
 --------
@@ -88,9 +86,7 @@ checkers still count. Toggle coverage is not collected. The mutant builds take
 coverage, after which ``make coverage`` fails for lack of data.
 
 ``make coverage`` runs no simulation. It needs one data file for every unit test
-and for every top-level test that is not marked ``known``. A failing top-level
-run writes its data before it stops, so a known run counts up to its first
-mismatch.
+and for every top-level test that is not marked ``known``.
 ``scripts/coverage_report.py`` merges the files with ``verilator_coverage``,
 converts them to lcov data and totals the line and branch records of every file
 of ``rtl/`` outside ``rtl/checkers``. The check fails when:
@@ -176,6 +172,9 @@ generic CUT model's chain table, which has them in every build with
      - ``CTRL`` write with ``START`` and ``ABORT``, abort of an idle block
    * - ``c_apb_start_busy``, ``c_sm_start_busy``, ``c_sm_start_lost_to_abort``
      - starts ignored as busy, and an ``sm_start`` that loses to an abort
+   * - ``c_abort_ends_claimed_session``, ``c_abort_claimed_by_tie``
+     - abort of a session that the safety manager claims, and one whose only
+       claim is the ``sm_start`` that loses to it
    * - ``c_start_in_last_busy_cycle``, ``c_start_as_done_rises``
      - start arbitrated in cycle *E* - 1 and in cycle *E*
    * - ``c_abort_in_last_busy_cycle``, ``c_abort_meets_refusal``
@@ -643,29 +642,34 @@ times are from one ``make formal`` run with two proofs at a time.
      - pass in 24 s
    * - An abort that acts in its arbitration cycle *Q* + 1 shows in *Q* + 2, and
        from *Q* + 3 until the next winning start the ports, the unit
-       interfaces and every unit's session state are idle
+       interfaces and every unit's session state are idle, and from *Q* + 2
+       ``done`` and ``fail`` show whether the session carried a claim of the
+       safety manager, with ``pass`` low
        (``abort_idle``; ``a_abort_clear``, ``a_abort_idle``,
-       ``a_clear_quiet_until_start``)
+       ``a_clear_quiet_until_start``, ``a_abort_result_held``)
      - ``rlb_top``, 16 chains, ``MAX_CHAIN_LENGTH`` 4, 1 channel, widths 16,
        2 domains, 1 group, 1 seed and 1 mask entry, APB master bound to the
        protocol, safety-manager inputs free
      - ``abc pdr``
      - unbounded
-     - pass in 5 s
+     - pass in 7 s
    * - A start wins only on an idle block, ``sm_start`` takes a tie and the APB
        start is flagged ignored, ``ctl.start`` follows exactly one win, busy
-       ends only with ``done`` or an abort, and a refused start shows ``done``
-       and ``fail`` at *B* and holds them until the next win
+       ends only with ``done`` or an abort, a refused start shows ``done``
+       and ``fail`` at *B* and holds them until the next win, an abort raises
+       ``done`` and ``fail`` and their events exactly when the session carries
+       a claim, and an ``sm_start`` lost to an abort sets ``SM_MISSED``
        (``session_start``; ``a_win_on_idle_request``,
        ``a_start_once_per_win``, ``a_tie_to_sm``, ``a_tie_ignored``,
        ``a_busy_ends_with_result``, ``a_refuse_at_b``,
-       ``a_refused_result_held``)
+       ``a_refused_result_held``, ``a_abort_no_done``, ``a_abort_claim_done``,
+       ``a_abort_claim_events``, ``a_tie_sets_missed``)
      - ``rlb_session_ctrl``, 2 domains, 1 seed entry, pattern count and the
        reseed and mask intervals up to 4 and every other field free, with
        ``sm_start`` and ``sm_abort`` free
      - ``abc pdr``
      - unbounded
-     - pass in 2 s
+     - pass in 3 s
    * - A mask-table access completes within 8 wait states (5 by the design),
        any other register within 1, an accepted write reaches the RAM exactly
        once and a read never writes, a read returns the written bits, and a

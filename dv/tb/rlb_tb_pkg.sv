@@ -6,8 +6,6 @@
 package rlb_tb_pkg;
   import rlb_model_pkg::*;
 
-  import "DPI-C" function void rlb_tb_save_coverage();
-
   typedef struct {
     int num_chains;
     int max_chain_length;
@@ -246,7 +244,6 @@ package rlb_tb_pkg;
       failed = 1'b1;
       $display("[%0d] ERROR %s", vif.cycle, reason);
       $display("TEST FAILED %s: %s", name, reason);
-      rlb_tb_save_coverage();
       $fatal(1, "test failed");
     endfunction
 

@@ -12,8 +12,7 @@ HEADER_BUILD ?= build/header
 HEADER_LIB := $(abspath $(HEADER_BUILD)/librlb_header_dpi.a)
 TB_SOURCES := $(TB_DIR)/rlb_tb_if.sv $(TB_DIR)/rlb_tb_clock_gate.sv $(TB_DIR)/rlb_tb_cut.sv \
   dv/cut/rlb_cut_pkg.sv dv/cut/rlb_cut_logic.sv dv/cut/rlb_tb_demo_cut.sv \
-  $(HEADER_DIR)/rlb_header_pkg.sv $(TB_DIR)/rlb_tb_pkg.sv $(TB_DIR)/tb_top.sv \
-  $(TB_DIR)/rlb_tb_coverage.cpp
+  $(HEADER_DIR)/rlb_header_pkg.sv $(TB_DIR)/rlb_tb_pkg.sv $(TB_DIR)/tb_top.sv
 TB_DEPS := $(TB_SOURCES) $(wildcard $(TB_DIR)/*.svh) $(wildcard $(HEADER_DIR)/*.svh) $(MODEL_PKG) \
   $(MODEL_LIB) $(HEADER_LIB) $(wildcard rtl/*.sv) \
   $(wildcard rtl/*.svh) $(wildcard rtl/checkers/*.sv) $(wildcard rtl/*.f) \

@@ -87,9 +87,11 @@ module rlb_session_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) event_done |=> done);
 
   // Start timing
+  // An abort arbitrated in the cycle of ctl.start leaves bist_active on schedule in B, and
+  // a_abort_claim_done judges done there
   a_accept_at_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_load ##2 start |=> bist_active && !done && !pass && !fail);
+      shadow_load ##2 start |=> bist_active && ($past(abort_win) || (!done && !pass && !fail)));
 
   a_active_rise_from_start :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

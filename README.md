@@ -123,9 +123,9 @@ All figures come from the make target named beside them, on the current tree.
 
 | Result | Figure | Make target |
 | --- | --- | --- |
-| Top-level tests (small and large builds, variants with other LONGEST_CHAIN values, the demonstration CUT build and four corner builds) | 131 of 153 pass, and the 22 runs marked known fail (known issues) | `make top-test` |
+| Top-level tests (small and large builds, variants with other LONGEST_CHAIN values, the demonstration CUT build and four corner builds) | 153 of 153 pass | `make top-test` |
 | Unit tests (pattern generator in 4 builds, capture sequencer in 2) | 56 of 56 pass | `make unit-test` |
-| Per-pattern period against L·N + SETTLE + C + 4, N = 1 to 8, simultaneous, staggered and deterministic, warm-up at its limits | equal in all 60 measurements; `det_abort_switch` stops at a known issue before its 12 | `make top-test` (tests `period`, `det_period`, `det_lead_limits`, `det_abort_switch`) |
+| Per-pattern period against L·N + SETTLE + C + 4, N = 1 to 8, simultaneous, staggered and deterministic, warm-up at its limits | equal in all 72 measurements | `make top-test` (tests `period`, `det_period`, `det_lead_limits`, `det_abort_switch`) |
 | Random cubes at 90% care bits that encode, small build (L = 1, 2, 8, 16, 512) | 97.0% to 99.2% (target 95%) | `make encode-check` |
 | Random cubes at 90% care bits that encode, large build (L = 1, 2, 8, 16, 256) | 98.2% to 100% (target 95%) | `make encode-check` |
 | Masked chains carrying X in four-state simulation | no X on `chan_out` or the signature | `make icarus-test-small` |
