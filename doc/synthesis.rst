@@ -689,20 +689,20 @@ the flow's reports in ``build/pnr/``.
      - 21.3 / 15.1
      - ``make pnr-mbist_small``
    * - streaming-scan small
-     - 12,617
+     - 12,615
      - 3,773.3
-     - 711 + 3
-     - +275.9 / +555.7
-     - +65.7 / +25.6
-     - 24.2 / 14.6
+     - 709 + 2
+     - +122.7 / +264.2
+     - +62.3 / +23.0
+     - 23.8 / 16.3
      - ``make pnr-ssn_small``
    * - streaming-scan SoC
-     - 32,308
+     - 32,351
      - 9,317.5
-     - 1,378 + 15
-     - +258.2 / +543.8
-     - +62.7 / +24.7
-     - 24.4 / 18.7
+     - 1,445 + 0
+     - +98.7 / +253.3
+     - +64.7 / +25.2
+     - 25.8 / 20.6
      - ``make pnr-ssn_soc``
 
 Cells are standard cells without fill and tap cells. Every layout has no
@@ -723,13 +723,14 @@ pnr-mbist_soc`` on eight cores of a machine that also ran other builds and
 tests (7,919 s, of which the detailed route took 6,409 s for four iterations,
 9,621 violations after the first, with a peak of 11.4 GB), and the small
 build's from ``make pnr-mbist_small`` on two cores (5,060 s). The
-streaming-scan SoC build's worst setup path runs from the controller's busy
-flag into a node's preset position register, as after synthesis, and both
-streaming-scan builds' worst hold paths are ``shift_en`` outputs. Their own
-clock trees have a skew of at most 24.4 ps, so their 60 ps allowance stays as
-well. ``make pnr-ssn_soc`` ran on six cores (5,085 s, of which the detailed
-route took 2,414 s with a peak of 10.7 GB) and ``make pnr-ssn_small`` on three
-(4,751 s), beside each other, the SoC SRAM BIST layout and the CI checks. The small LBIST
+worst setup paths of both streaming-scan builds are ``capture_en`` and
+``shift_en`` outputs, whose setup takes the clock gates' 360 ps of insertion
+delay. Their worst hold paths are a ``chan_in`` output in the SoC build and a
+``shift_en`` output in the small build. Their own clock trees have a skew of
+at most 25.8 ps, so their 60 ps allowance stays as well. ``make pnr-ssn_soc``
+ran on four cores (3,980 s, of which the detailed route took 2,962 s with a
+peak of 10.3 GB) and ``make pnr-ssn_small`` on three (1,958 s), beside each
+other, the SRAM BIST layouts and the top-level tests. The small LBIST
 build's come from the flow calls of ``make pnr-small`` and
 ``syn/pnr_report.tcl``, run by stage so that its detailed route did not
 overlap another build's, on eight cores of a machine that also ran the CI

@@ -322,8 +322,8 @@ blocks.
 | SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +246.8 ps (slow corner), +723.8 ps between flops; hold between flops +36.7 ps (fast corner); 32,559 cells, 4,961 flops | `make synth-ssn_soc` (outside CI) |
 | Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +259.2 ps (slow corner), +810.6 ps between flops; hold between flops +36.7 ps; 12,389 cells, 2,023 flops | `make synth-ssn_small` (outside CI) |
 | Small and SoC builds' netlists: `compare_basic`, `mixed_modes`, `abort_phases` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control output known after reset from X, and words pass unchanged at idle | `make gate-test-ssn_small`, `make gate-test-ssn_soc` (outside CI) |
-| Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 12,617 cells, 3,773.3 um² die, 0 unrouted nets, 0 router DRC violations, 714 hold buffers; setup slack +275.9 ps (slow corner) and +555.7 ps (fast), hold slack +65.7 ps (slow) and +25.6 ps (fast); routed clock skew 24.2 ps (slow) and 14.6 ps (fast) | `make pnr-ssn_small` (outside CI) |
-| SoC build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 32,308 cells, 9,317.5 um² die, 0 unrouted nets, 0 router DRC violations, 1,393 hold buffers; setup slack +258.2 ps (slow corner) and +543.8 ps (fast), hold slack +62.7 ps (slow) and +24.7 ps (fast); routed clock skew 24.4 ps (slow) and 18.7 ps (fast) | `make pnr-ssn_soc` (outside CI) |
+| Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 12,615 cells, 3,773.3 um² die, 0 unrouted nets, 0 router DRC violations, 711 hold buffers; setup slack +122.7 ps (slow corner) and +264.2 ps (fast), hold slack +62.3 ps (slow) and +23.0 ps (fast); routed clock skew 23.8 ps (slow) and 16.3 ps (fast) | `make pnr-ssn_small` (outside CI) |
+| SoC build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 32,351 cells, 9,317.5 um² die, 0 unrouted nets, 0 router DRC violations, 1,445 hold buffers; setup slack +98.7 ps (slow corner) and +253.3 ps (fast), hold slack +64.7 ps (slow) and +25.2 ps (fast); routed clock skew 25.8 ps (slow) and 20.6 ps (fast) | `make pnr-ssn_soc` (outside CI) |
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 29 killed, 1 proved equivalent by eqy; one more row left the table because its line is gone | `make ssn-mutants` |
 
 Both builds are laid out whole. `doc/verification.rst` and `doc/synthesis.rst`
