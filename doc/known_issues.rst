@@ -14,7 +14,7 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Size of the large build
-     - ``make synth-large`` maps the large build to 66,479 cells, above the
+     - ``make synth-large`` maps the large build to 66,287 cells, above the
        plan's estimate of 30,000 to 40,000. The signature history and the
        chain interface flops account for most of the difference, so the
        layout target takes the large build at 256 chains.

@@ -146,9 +146,9 @@ Results
 ~~~~~~~
 
 The figures below come from ``make synth-large`` and ``make synth-small`` with
-two cores each, on a machine shared with three layout runs. Synthesis took
-314 s and timing 88 s for the large build, and 357 s and 58 s for the small
-build.
+two cores each, on a machine shared with four layout runs and top-level tests.
+Synthesis took 143 s and timing 38 s for the large build, and 193 s and 46 s
+for the small build.
 
 .. list-table::
    :header-rows: 1
@@ -158,8 +158,8 @@ build.
      - Large build
      - Small build
    * - Standard cells
-     - 66,479
-     - 43,608
+     - 66,287
+     - 43,675
    * - Flops
      - 10,915
      - 8,804
@@ -167,17 +167,17 @@ build.
      - 4
      - 0
    * - Standard-cell area
-     - 9,353 um\ :sup:`2`
-     - 6,483 um\ :sup:`2`
+     - 9,355.8 um\ :sup:`2`
+     - 6,490.5 um\ :sup:`2`
    * - Macro area
-     - 6,224 um\ :sup:`2`
+     - 6,224.4 um\ :sup:`2`
      - 0
    * - Worst setup slack, slow corner
      - +287.3 ps
      - +287.3 ps
    * - Worst setup slack between flops, slow corner
-     - +514.7 ps
-     - +601.6 ps
+     - +573.8 ps
+     - +532.0 ps
    * - Failing setup endpoints, slow corner
      - 0
      - 0
@@ -218,9 +218,7 @@ build.
 
 In both builds the worst setup path runs from the ``cut_clk_en`` flops to their
 ports, because the clock gates' 360 ps of insertion delay comes on top of the
-60% output budget. The paths between flops do not see the port constraints,
-and the path tables below, taken at the constraints of release 1.0, still
-describe them: their worst slack is the same in both runs.
+60% output budget. The paths between flops do not see the port constraints.
 
 The macro area is the footprint of the four macros in their LEF view.
 
@@ -228,9 +226,9 @@ In the large build the worst setup path between flops runs from the shadowed
 configuration in the register file through the start check into the session
 controller. The table lists the worst paths between flops that
 ``make synth-large`` found at the slow corner, one for each pair of start and
-end registers. Logic depth counts the cells between the two flops. The seed
-table has three rows because its bits are mapped to three kinds of flop, and
-the report keeps each kind apart.
+end registers. Logic depth counts the cells between the two flops. The report
+keeps apart the kinds of flop that a bus is mapped to, so the seed table can
+take more than one row.
 
 .. list-table::
    :header-rows: 1
@@ -241,67 +239,67 @@ the report keeps each kind apart.
      - Start
      - End
      - Unit
-   * - 514.7
-     - 24
-     - ``cfg.cfg[279]``
-     - ``causes_q[9]`` (``warmup``)
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 515.4
-     - 24
-     - ``cfg.cfg[279]``
-     - ``start``
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 519.6
+   * - 573.8
      - 24
      - ``cfg.cfg[279]``
      - ``seed_load``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 598.6
-     - 23
+   * - 579.5
+     - 24
      - ``cfg.cfg[279]``
-     - ``gap_span_q[8]``
+     - ``start``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 758.2
-     - 23
-     - ``lead_count[0]``
-     - ``shift_left[10]``
+   * - 583.6
+     - 24
+     - ``cfg.cfg[279]``
+     - ``causes_q[9]`` (``warmup``)
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 685.5
+     - 22
+     - ``cfg.cfg[279]``
+     - ``gap_span_q[7]``
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 878.6
+     - 20
+     - ``lead_count[1]``
+     - ``shift_left[11]``
      - ``rlb_pattern_gen``
-   * - 949.3
+   * - 965.9
      - 19
      - ``sm_abort_prev_q``
      - ``phase_index_q[24]``
      - ``rlb_session_ctrl``
-   * - 967.8
-     - 17
-     - ``addr_q[10]``
-     - ``seed_table[0][399]``
-     - ``rlb_regfile``
-   * - 977.8
-     - 18
-     - ``addr_q[10]``
-     - ``seed_table[0][505]``
-     - ``rlb_regfile``
-   * - 991.2
-     - 18
-     - ``addr_q[10]``
-     - ``seed_table[0][129]``
-     - ``rlb_regfile``
-   * - 1,029.3
-     - 16
-     - ``lead_count[0]``
-     - ``warm_left[3]``
+   * - 1,061.5
+     - 15
+     - ``lead_count[1]``
+     - ``warm_left[2]``
      - ``rlb_pattern_gen``
+   * - 1,065.0
+     - 14
+     - ``lead_count[1]``
+     - ``train_on``
+     - ``rlb_pattern_gen``
+   * - 1,076.2
+     - 17
+     - ``hist_index_q[0]``
+     - ``seed_table[0][414]``
+     - ``rlb_regfile``
+   * - 1,088.1
+     - 16
+     - ``addr_q[15]``
+     - ``seed_table[0][79]``
+     - ``rlb_regfile``
 
 The start check is the longest logic in the block. In the check cycle the
 shadowed domain enables are counted, the count is multiplied by the pulses per
 domain and the gaps by the stagger gap, the settle time and shift divider are
 added, and the sum is compared with the warm-up span (itself a product of the
 warm-up and the shift divider). The result sets ``causes_q``, ``start`` and the
-first seed load. In the large build it leaves a little over a quarter of the
-cycle. The lead to the first warm-up step registers the check's two sums in
-``gap_span_q`` and ``warmup_span_q`` and subtracts them one cycle later, so the
-subtraction is not on the check's path. The worst path into ``gap_span_q``
-(+598.6 ps) shares its first 17 cells with the check's worst path. The
+first seed load. In the large build it leaves about 30% of the cycle. The lead
+to the first warm-up step registers the check's two sums in ``gap_span_q`` and
+``warmup_span_q`` and subtracts them one cycle later, so the subtraction is not
+on the check's path. The worst path into ``gap_span_q``
+(+685.5 ps) shares its first 8 cells with the check's worst path. The
 pattern generator has no copy of this arithmetic.
 
 The paths through the mask table, the ring and the compactor are given below,
@@ -317,41 +315,41 @@ macro starts at the macro's clock pin and includes its 218 ps read.
      - Depth
      - Worst path
    * - Mask read into the active mask register
-     - 1,562.0
+     - 1,561.9
      - 3
-     - macro 3 ``rd_out`` to ``active_mask_q[1023]``
+     - macro 3 ``rd_out`` to ``active_mask_q[895]``
    * - Mask read-modify-write (read data merged into write data)
-     - 1,530.6
-     - 3
-     - macro 0 ``rd_out`` to macro 0 ``wd_in[15]``
+     - 1,547.2
+     - 2
+     - macro 3 ``rd_out`` to macro 3 ``wd_in[103]``
    * - Mask read into the register read data
-     - 1,413.0
+     - 1,413.2
      - 7
-     - macro 2 ``rd_out`` to ``mask.rdata[0]``
+     - macro 0 ``rd_out`` to ``mask.rdata[0]``
    * - Macro address and enables
-     - 1,407.8
-     - 5
-     - ``clear`` (``rlb_session_ctrl``) to macro 0 ``addr_in[0]``
+     - 1,407.7
+     - 4
+     - ``pattern_step`` (``rlb_session_ctrl``) to macro 0 ``addr_in[0]``
    * - Ring step, between flops
-     - 1,288.7
+     - 1,295.1
      - 12
-     - ``prpg_state[52]`` to ``prpg_state[0]``
+     - ``prpg_state[12]`` to ``prpg_state[0]``
    * - Injectors into the ring
-     - 1,372.1
+     - 1,370.3
      - 10
-     - ``chan_q[0]`` to ``prpg_state[57]``
+     - ``chan_q[0]`` to ``prpg_state[60]``
    * - Ring into the phase shifter
-     - 1,266.5
+     - 1,263.1
      - 10
-     - ``prpg_state[63]`` to ``ps_data[1004]``
+     - ``prpg_state[63]`` to ``ps_data[459]``
    * - Active mask into the compactor trees
      - 1,431.8
      - 8
-     - ``active_mask_q[432]`` to ``comp.data[0]``
+     - ``active_mask_q[992]`` to ``comp.data[0]``
    * - Unload flops into the compactor trees
      - 1,439.5
      - 7
-     - ``so_data[208]`` (``rlb_chain_if``) to ``comp.data[0]``
+     - ``so_data[128]`` (``rlb_chain_if``) to ``comp.data[0]``
    * - Hold at the macro inputs, fast corner
      - +33.1
      - 1
@@ -359,13 +357,13 @@ macro starts at the macro's clock pin and includes its 218 ps read.
    * - Hold from the macro outputs, fast corner
      - +185.8
      - 2
-     - macro 2 ``rd_out`` to macro 2 ``wd_in[135]``
+     - macro 0 ``rd_out`` to macro 0 ``wd_in[199]``
 
 In the small build the worst path between flops is the same start check, at
-+601.6 ps with 25 cells, which leaves about a third of the cycle. The worst path into ``gap_span_q`` shares its
-first 16 cells with the check's worst path. The table lists the worst paths
-between flops that ``make synth-small`` found at the slow corner, chosen in the
-same way as for the large build.
++532.0 ps with 26 cells, which leaves a little over a quarter of the cycle. The
+worst path into ``gap_span_q`` shares its first 17 cells with the check's worst
+path. The table lists the worst paths between flops that ``make synth-small``
+found at the slow corner, chosen in the same way as for the large build.
 
 .. list-table::
    :header-rows: 1
@@ -376,55 +374,55 @@ same way as for the large build.
      - Start
      - End
      - Unit
-   * - 601.6
-     - 25
-     - ``cfg.cfg[281]``
-     - ``causes_q[9]`` (``warmup``)
-     - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 604.7
-     - 25
-     - ``cfg.cfg[281]``
+   * - 532.0
+     - 26
+     - ``cfg.cfg[278]``
      - ``seed_load``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 605.0
+   * - 550.8
+     - 26
+     - ``cfg.cfg[278]``
+     - ``causes_q[9]`` (``warmup``)
+     - ``rlb_regfile`` to ``rlb_session_ctrl``
+   * - 573.2
      - 25
-     - ``cfg.cfg[281]``
+     - ``cfg.cfg[278]``
      - ``start``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 681.3
-     - 23
-     - ``cfg.cfg[281]``
+   * - 652.3
+     - 22
+     - ``cfg.cfg[278]``
      - ``gap_span_q[8]``
      - ``rlb_regfile`` to ``rlb_session_ctrl``
-   * - 860.9
-     - 20
-     - ``lead_count[1]``
-     - ``shift_left[10]``
+   * - 841.2
+     - 21
+     - ``lead_count[4]``
+     - ``shift_left[8]``
      - ``rlb_pattern_gen``
-   * - 932.6
-     - 17
-     - ``addr_q[9]``
-     - ``seed_table[0][217]``
-     - ``rlb_regfile``
-   * - 947.6
-     - 17
-     - ``addr_q[9]``
-     - ``seed_table[0][197]``
-     - ``rlb_regfile``
-   * - 952.2
-     - 17
-     - ``addr_q[9]``
-     - ``seed_table[1][377]``
-     - ``rlb_regfile``
-   * - 953.1
+   * - 961.3
      - 19
      - ``sm_abort_prev_q``
      - ``phase_index_q[24]``
      - ``rlb_session_ctrl``
-   * - 960.3
+   * - 979.2
+     - 19
+     - ``addr_q[9]``
+     - ``seed_table[1][207]``
+     - ``rlb_regfile``
+   * - 982.3
      - 17
      - ``addr_q[9]``
-     - ``staging[293]``
+     - ``seed_table[1][448]``
+     - ``rlb_regfile``
+   * - 1,031.0
+     - 16
+     - ``addr_q[9]``
+     - ``seed_table[0][486]``
+     - ``rlb_regfile``
+   * - 1,050.8
+     - 16
+     - ``addr_q[9]``
+     - ``lock``
      - ``rlb_regfile``
 
 The small build's compactor holds 4,301 flops, of which 4,096 are the mask
@@ -443,7 +441,7 @@ table. The worst path of each of its path groups is given below.
      - 3
      - ``read_data[32]`` to ``active_mask_q[32]``
    * - Table read-modify-write
-     - 1,578.5
+     - 1,578.7
      - 5
      - ``read_data[63]`` to ``memory[10][63]``
    * - Table read flops into the register read data
@@ -451,33 +449,33 @@ table. The worst path of each of its path groups is given below.
      - 4
      - ``read_data[42]`` to ``mask.rdata[10]``
    * - Address and enables through the word select into the read flops
-     - 1,122.2
+     - 1,122.6
      - 13
-     - ``pattern_step`` (``rlb_session_ctrl``) to ``read_data[0]``
+     - ``pattern_step`` (``rlb_session_ctrl``) to ``read_data[36]``
    * - Ring step, between flops
-     - 1,227.6
+     - 1,221.4
      - 11
      - ``ring[19]`` to ``ring[0]``
    * - Injectors into the ring
-     - 1,331.5
+     - 1,339.0
      - 11
-     - ``chan_q[0]`` to ``ring[25]``
+     - ``chan_q[0]`` to ``ring[23]``
    * - Ring into the phase shifter
-     - 1,320.7
+     - 1,330.0
      - 9
-     - ``ring[0]`` to ``ps_data[52]``
+     - ``ring[0]`` to ``ps_data[14]``
    * - Active mask into the compactor trees
      - 1,528.7
      - 6
-     - ``active_mask_q[32]`` to ``comp.data[0]``
+     - ``active_mask_q[0]`` to ``comp.data[0]``
    * - Unload flops into the compactor trees
      - 1,536.5
      - 5
-     - ``so_data[44]`` (``rlb_chain_if``) to ``comp.data[0]``
+     - ``so_data[16]`` (``rlb_chain_if``) to ``comp.data[0]``
    * - Hold at the read flops and table words, fast corner
      - +50.8
      - 1
-     - ``memory[10][11]`` to itself
+     - ``memory[10][10]`` to itself
    * - Hold from the table read flops, fast corner
      - +53.6
      - 1
@@ -512,7 +510,7 @@ as the reference pin: 40% of the cycle for the APB, safety-manager and reset
 ports and ``bist_active`` and the result outputs, and 60% for the memory test
 ports, the read data and the repair outputs, whose memories can sit across the
 die. The block has no RAM. The figures come from runs with two cores on a
-machine shared with three layout runs.
+machine shared with four layout runs and top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -522,33 +520,40 @@ machine shared with three layout runs.
      - SoC build
      - Small build
    * - Standard cells
-     - 31,730
-     - 13,081
+     - 31,917
+     - 13,197
    * - Flops
      - 4,572
      - 2,199
    * - Worst setup slack, slow corner
-     - +529.5 ps
-     - +575.8 ps
+     - +548.5 ps
+     - +578.2 ps
    * - Worst setup slack between flops, slow corner
-     - +933.3 ps
-     - +1,137.3 ps
+     - +794.9 ps
+     - +1,216.3 ps
    * - Worst hold slack between flops, fast corner
      - +36.7 ps
      - +36.7 ps
 
-The worst paths start at a port: ``repair_rst_n`` and ``rst_n`` decide in the
-decision cycle whether an APB access is refused, and that decision reaches the
-write enables of the register file and, through the pop, the fail log's head
-(depth 13 in the SoC build). Registering ``repair_rst_n`` before the refusal
-would take this path off the port, at the cost of one cycle in the rule that
-judges it. Between flops the worst path of both builds is an analyzer's
-allocation, from its used-spare flags into the spare it allocates (depth 18 in
-the SoC build and 13 in the small build). Per unit, the SoC build's flops are
-1,609 in the fail log, 772 in the register file, 1,103 in the four ports, 630
-in the four analyzers, 225 in the sequencer and 166 in the controller.
-Synthesis took 165 s and timing 49 s for the SoC build, and 54 s and 16 s for
-the small build.
+The worst setup paths of both builds end at the repair outputs. Their flops
+also feed the port's compare, which finds the spares that serve a failing bit
+or row, and that load slows them. The worst is ``repair_io_en`` of memory 1,
+behind one buffer, in the SoC build and ``repair_io_index`` in the small build.
+The worst paths from an input port follow at +550.3 ps in the SoC build and
++594.3 ps in the small build. They start at ``rst_n``, which decides with
+``repair_rst_n`` in the decision cycle whether an APB access acts, and that
+decision reaches the write enables of the register file and, through the pop,
+the fail log's head (depth 11 in both builds). Between flops the worst path of
+the SoC build is an analyzer's step, from its count of used spares (``used``)
+into the flag that clears when its spares run out (``live``, depth 18). The
+paths from that count into the spares an analyzer allocates follow at +838.2 ps
+(depth 17). In the small build the worst path between flops runs from the
+registered APB address through the decode and the pop into the fail log's head
+(depth 11), 2.4 ps ahead of an analyzer's allocation (depth 12). Per unit, the
+SoC build's flops are 1,609 in the fail log, 772 in the register file, 1,103 in
+the four ports, 630 in the four analyzers, 225 in the sequencer and 166 in the
+controller. Synthesis took 116 s and timing 29 s for the SoC build, and 111 s
+and 19 s for the small build.
 
 Streaming-scan network
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -623,7 +628,7 @@ constraints:
      - the large build at 256 chains
      - keeps the 16 channels, the 64-stage ring and PRPG, the 64-bit MISR,
        the 32 groups, the history and one ``fakeram7_64x256`` mask-table
-       macro, at about 48,000 cells instead of 66,479
+       macro, at about 46,000 cells instead of 66,287
    * - ``make pnr-mbist_soc``, ``make pnr-mbist_small``
      - both SRAM BIST builds, whole
      - the shipped builds of the SRAM BIST engine

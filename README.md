@@ -135,8 +135,8 @@ All figures come from the make target named beside them, on the current tree.
 | Stuck-at coverage of the demonstration CUT, LBIST alone, 8,192 patterns | 96.04% of 24,864 collapsed faults (target 90%) | `make coverage-lbist` (outside CI; CI runs a 2,000-fault sample) |
 | The same with deterministic top-up (171 patterns) | 100.00% of detectable faults (target 99%) | `make coverage-topup` (outside CI; CI runs the sample flow) |
 | 8,192-pattern LBIST session in RTL against the CUT model | signature equal to the model's from netlist responses; 4 of 4 forced CUT faults fail | `make top-test` (tests `cut_lbist`, `cut_fault`) |
-| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +287.3 ps (slow corner), worst hold slack between flops and macros +33.1 ps (fast corner), 66,479 cells, 10,915 flops | `make synth-large` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +287.3 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,608 cells, 8,804 flops | `make synth-small` (outside CI) |
+| Large build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), four mask-table macros | worst setup slack +287.3 ps (slow corner), worst hold slack between flops and macros +33.1 ps (fast corner), 66,287 standard cells, 10,915 flops | `make synth-large` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +287.3 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,675 cells, 8,804 flops | `make synth-small` (outside CI) |
 | Small-build netlist and large-build netlist at 256 chains, with the ASAP7 cell models (a plain flop model in Verilator) | `lbist_random` passes against the model's signature from random flop values on both; every control output known after reset from X on both | `make gate-test` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 988 of 988 branch arms (100%) (target 90% each) | `make test`, then `make coverage` |
 | Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
@@ -145,7 +145,7 @@ All figures come from the make target named beside them, on the current tree.
 | Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 42,237 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations, 1,326 hold buffers; setup slack +92.4 ps (slow corner) and +253.8 ps (fast), hold slack +84.2 ps (slow) and +24.2 ps (fast) | the flow calls of `make pnr-small`, run by stage (outside CI) |
 | Large build at 256 chains laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 45,971 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 3,473 hold buffers; setup slack +107.2 ps (slow corner) and +259.6 ps (fast), hold slack +82.8 ps (slow) and +19.6 ps (fast); routed clock skew 52.2 ps (slow) and 34.6 ps (fast) | `make pnr-large_256` (outside CI) |
 
-The small build is laid out whole. The large build, at 66,479 cells, is past
+The small build is laid out whole. The large build, at 66,287 cells, is past
 the 40,000 cells at which a layout may run at reduced sizes, so `make pnr` takes
 it at 256 chains with its 16 channels, 64-bit PRPG, ring and MISR, 32 groups,
 history and one mask-table macro, and meets every check. The large build at
@@ -229,8 +229,8 @@ block, and it uses none of the LBIST block's units.
 | Detection of stuck-at, transition, address-decoder, inversion, idempotent and state coupling faults, between words and within a word, March C- with the solid and bit-index backgrounds | each class detected in every run of `detect_classes` (small build, and two seeds on the multi3 build) | `make mbist-top-test` |
 | Intra-word coupling at every bit distance of the 64-bit and 39-bit memories | state coupling missed with the solid background alone and detected with the bit-index backgrounds at every distance | `make mbist-top-test` (`intraword_coupling`) |
 | Retention faults with a pause pair | detected | `make mbist-top-test` (`retention`) |
-| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +529.5 ps (slow corner), +933.3 ps between flops; hold between flops +36.7 ps (fast corner); 31,730 cells, 4,572 flops | `make synth-mbist_soc` (outside CI) |
-| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +575.8 ps (slow corner); hold between flops +36.7 ps; 13,081 cells, 2,199 flops | `make synth-mbist_small` (outside CI) |
+| SoC build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires) | worst setup slack +548.5 ps (slow corner), +794.9 ps between flops; hold between flops +36.7 ps (fast corner); 31,917 cells, 4,572 flops | `make synth-mbist_soc` (outside CI) |
+| Small build at 533 MHz in ASAP7 after synthesis | worst setup slack +578.2 ps (slow corner); hold between flops +36.7 ps; 13,197 cells, 2,199 flops | `make synth-mbist_small` (outside CI) |
 | Line and branch coverage of `rtl/mbist` from the top-level tests of all four builds, with the listed exclusions | 1,015 of 1,015 lines, 785 of 785 branch arms (target 90% each) | `make test`, then `make coverage` (`mbist-coverage`) |
 | Test-plan cover points | 87 of 87 hit | `make test`, then `make coverage` (`mbist-coverage`) |
 | Formal proofs at small sizes (fail log order and counts, APB refusal rules, memory pins and repair outputs) | 3 of 3 proved unbounded, each at two sizes | `make formal` (`mbist_*`) |
