@@ -281,9 +281,8 @@ Measured by ``make test`` followed by ``make coverage``:
 The ``rlb_pkg`` and RAM wrapper rows are the package functions and RAM models
 that run in simulation. Continuous assignments without a conditional operator
 have no count, so the line figure covers procedural code and conditional
-assignments only. Every one of the 70 cover points is hit. Three are hit once each:
-``c_ctrl_start_and_lock``, ``c_staging_write_in_start_cycle`` and
-``c_abort_meets_refusal``.
+assignments only. Every one of the 72 cover points is hit. Two are hit once each:
+``c_ctrl_start_and_lock`` and ``c_staging_write_in_start_cycle``.
 ``build/coverage/report.txt`` gives every count. The zero guard on a
 deterministic reload (``ring <= pattern_seed_zero ? GUARD_STATE :
 pattern_seed``) is reached by the pattern generator's unit test

@@ -110,9 +110,10 @@ tests. `make ci` deletes the precompiled headers of each finished Verilator
 build, which would otherwise take about 8 GB of disk. `.ci/run` stops at once
 when the disk holds less than 6 GB free (`CI_DISK_GB`), installs the Python
 packages at fixed versions into a virtual environment under `build/` and calls
-`make ci`. On a fresh clone with an empty `HOME`, `.ci/run` ran 872 checks in
-1,345 s (22.4 minutes) on eight cores beside a layout on three threads, and
-its build folder took at most 3.7 GB of disk. `make synth` and `make pnr` (outside CI) need the
+`make ci`. On a fresh clone with an empty `HOME`, `.ci/run` ran 900 checks in
+1,212 s (20.2 minutes) on five jobs (`CI_JOBS=5`) beside two layouts, and its
+build folder held 2.8 GB of disk at the end (an earlier run measured a peak of
+3.7 GB). `make synth` and `make pnr` (outside CI) need the
 OpenROAD flow scripts in `FLOW_HOME`, and `make gate-test` (outside CI) needs
 Icarus Verilog and the netlists of the `make synth-<build>` target of each
 build it checks.
@@ -139,7 +140,7 @@ All figures come from the make target named beside them, on the current tree.
 | Small build at 533 MHz in ASAP7 after synthesis (ideal clock, no wires), mask table in flops | worst setup slack +287.3 ps (slow corner), worst hold slack between flops +45.2 ps (fast corner), 43,675 cells, 8,804 flops | `make synth-small` (outside CI) |
 | Small-build netlist and large-build netlist at 256 chains, with the ASAP7 cell models (a plain flop model in Verilator) | `lbist_random` passes against the model's signature from random flop values on both; every control output known after reset from X on both | `make gate-test` (outside CI) |
 | Line and branch coverage of `rtl/` over every unit and top-level test, with the listed exclusions | 863 of 863 lines (100%), 988 of 988 branch arms (100%) (target 90% each) | `make test`, then `make coverage` |
-| Test-plan cover points | 70 of 70 hit | `make test`, then `make coverage` |
+| Test-plan cover points | 72 of 72 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 | Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 42,237 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations, 1,326 hold buffers; setup slack +92.4 ps (slow corner) and +253.8 ps (fast), hold slack +84.2 ps (slow) and +24.2 ps (fast) | the flow calls of `make pnr-small`, run by stage (outside CI) |
