@@ -156,9 +156,19 @@ Weaknesses
 
    * - Reference model
      - One global instance, so a testbench cannot run two models at once. The
-       model does not cover abort, APB or interrupt behaviour; the top-level
-       testbench predicts those from the specification.
+       model gives the session control (arbitration, the busy window, the
+       result, the session flags and their interrupt events), but not the APB
+       port or the interrupt register, which the top-level testbench predicts
+       from the specification.
      - A limit of the model.
+
+   * - ``sm_start`` across a reset
+     - A reset by ``rst_n`` ends a session with no result, so an ``sm_start``
+       whose ``done`` has not risen by then is never answered, and the next
+       ``done`` can belong to a software session. The specification (Reset)
+       makes the safety manager see ``rst_n`` and take a reset after its
+       ``sm_start`` as a failed self-test.
+     - A rule for the integrator. The block's state is reset.
 
 SRAM BIST engine
 ----------------
@@ -173,6 +183,12 @@ are its open targets and weaknesses.
    * - Item
      - Description
      - Corruption or hang
+   * - ``sm_start`` across a reset
+     - A reset by ``rst_n`` ends a session with no result, so an
+       ``sm_start`` whose ``done`` has not risen by then is never answered.
+       The specification (Reset) makes the safety manager see ``rst_n`` and
+       take a reset after its ``sm_start`` as a failed self-test.
+     - A rule for the integrator. The repair registers keep their values.
    * - Gate-level checks
      - ``make gate-test-mbist_small`` and ``make gate-test-mbist_soc`` run
        three tests and one seed on each netlist, with zero-delay cell models
