@@ -678,20 +678,20 @@ the flow's reports in ``build/pnr/``.
      - 52.2 / 34.6
      - ``make pnr-large_256``
    * - SRAM BIST SoC
-     - 33,054
-     - 8,859.9
-     - 2,651 + 28
-     - +95.2 / +522.8
-     - +60.5 / +21.8
-     - 31.4 / 23.6
+     - 33,069
+     - 8,892.1
+     - 2,552 + 49
+     - +66.9 / +554.5
+     - +60.8 / +21.3
+     - 26.2 / 19.3
      - ``make pnr-mbist_soc``
    * - SRAM BIST small
-     - 13,413
-     - 3,817.8
-     - 830 + 0
-     - +256.1 / +546.0
-     - +63.1 / +26.6
-     - 21.3 / 15.1
+     - 13,455
+     - 3,867.5
+     - 829 + 12
+     - +215.1 / +559.7
+     - +68.6 / +26.9
+     - 14.6 / 8.9
      - ``make pnr-mbist_small``
    * - streaming-scan small
      - 12,615
@@ -717,17 +717,17 @@ Every build was laid out with the constraints of this tree, and every figure
 is met with no timing exception.
 The small build's worst setup path is ``cut_clk_en`` into the CUT's clock
 gates, whose setup takes the tree's insertion delay, and its worst hold path at
-``BC`` is a ``chain_si`` output. Both SRAM BIST builds' worst setup paths run
-from ``repair_rst_n`` through the APB refusal into the fail log's head (design
-review, PT7), and their worst hold paths are outputs (``prdata`` in the small
-build, ``mem_wdata`` and ``mem_addr`` in the SoC build). The SoC SRAM BIST
-build's own clock tree has a skew of 31.4 ps at ``WC`` and 23.6 ps at ``BC``,
-and the small build's 21.3 ps and 15.1 ps, well inside the 60 ps allowance,
-which therefore stays. The SoC SRAM BIST figures come from ``make
-pnr-mbist_soc`` on eight cores of a machine that also ran other builds and
-tests (7,919 s, of which the detailed route took 6,409 s for four iterations,
-9,621 violations after the first, with a peak of 11.4 GB), and the small
-build's from ``make pnr-mbist_small`` on two cores (5,060 s). The
+``BC`` is a ``chain_si`` output. Both SRAM BIST builds' worst setup paths start at
+``rst_n``, which is timed as data (design review, PT7): in the SoC build
+through the APB refusal into a port's repair register, and in the small build
+into the fail log's head. Their worst hold paths are outputs (``fail`` in the
+small build, ``mem_wdata`` in the SoC build). The SoC SRAM BIST build's own
+clock tree has a skew of 26.2 ps at ``WC`` and 19.3 ps at ``BC``, and the
+small build's 14.6 ps and 8.9 ps, well inside the 60 ps allowance, which
+therefore stays. The SoC SRAM BIST figures come from ``make pnr-mbist_soc`` on
+three cores of a machine that also ran other layouts and the CI checks
+(4,062 s, of which the detailed route took 2,824 s with a peak of 9.9 GB),
+and the small build's from ``make pnr-mbist_small`` on two cores (2,807 s). The
 worst setup paths of both streaming-scan builds are ``capture_en`` and
 ``shift_en`` outputs, whose setup takes the clock gates' 360 ps of insertion
 delay. Their worst hold paths are a ``chan_in`` output in the SoC build and a

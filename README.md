@@ -238,8 +238,8 @@ block, and it uses none of the LBIST block's units.
 | Mutants (deliberate one-line RTL faults of the block's own draw) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons; one more row left the table because its mutant does not build | `make mbist-mutants` |
 | Small and SoC builds' netlists: `repair_parallel`, `gonogo_faults` and `reset_mid` against the model from random flop values, and reset from X | all pass on both; every control and repair output known after reset from X | `make gate-test-mbist_small`, `make gate-test-mbist_soc` (outside CI) |
 | Small build's netlist in Icarus under the platform's flop model and the plain model of the Verilator runs | every output equal in all 11,304 cycles | `make gate-flop-compare` (outside CI) |
-| SoC build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 33,054 cells, 8,859.9 um² die, 0 unrouted nets, 0 router DRC violations, 2,679 hold buffers; setup slack +95.2 ps (slow corner) and +522.8 ps (fast), hold slack +60.5 ps (slow) and +21.8 ps (fast); routed clock skew 31.4 ps (slow) and 23.6 ps (fast) | `make pnr-mbist_soc` (outside CI) |
-| Small build laid out at 533 MHz in ASAP7 | 13,413 cells, 3,817.8 um² die, 0 unrouted nets, 0 router DRC violations, 830 hold buffers; setup slack +256.1 ps (slow corner) and +546.0 ps (fast), hold slack +63.1 ps (slow) and +26.6 ps (fast) | `make pnr-mbist_small` (outside CI) |
+| SoC build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 33,069 cells, 8,892.1 um² die, 0 unrouted nets, 0 router DRC violations, 2,601 hold buffers; setup slack +66.9 ps (slow corner) and +554.5 ps (fast), hold slack +60.8 ps (slow) and +21.3 ps (fast); routed clock skew 26.2 ps (slow) and 19.3 ps (fast) | `make pnr-mbist_soc` (outside CI) |
+| Small build laid out at 533 MHz in ASAP7 | 13,455 cells, 3,867.5 um² die, 0 unrouted nets, 0 router DRC violations, 841 hold buffers; setup slack +215.1 ps (slow corner) and +559.7 ps (fast), hold slack +68.6 ps (slow) and +26.9 ps (fast); routed clock skew 14.6 ps (slow) and 8.9 ps (fast) | `make pnr-mbist_small` (outside CI) |
 
 Both builds are laid out whole.
 
