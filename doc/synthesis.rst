@@ -719,8 +719,8 @@ The small build's worst setup path is ``cut_clk_en`` into the CUT's clock
 gates, whose setup takes the tree's insertion delay, and its worst hold path at
 ``BC`` is a ``chain_si`` output. Both SRAM BIST builds' worst setup paths start at
 ``rst_n``, which is timed as data (design review, PT7): in the SoC build
-through the APB refusal into a port's repair register, and in the small build
-into the fail log's head. Their worst hold paths are outputs (``fail`` in the
+through its buffer tree and four gates into a port's repair register, and in
+the small build into the fail log's head. Their worst hold paths are outputs (``fail`` in the
 small build, ``mem_wdata`` in the SoC build). The SoC SRAM BIST build's own
 clock tree has a skew of 26.2 ps at ``WC`` and 19.3 ps at ``BC``, and the
 small build's 14.6 ps and 8.9 ps, well inside the 60 ps allowance, which
