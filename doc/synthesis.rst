@@ -662,12 +662,12 @@ the flow's reports in ``build/pnr/``.
      - Clock skew WC / BC (ps)
      - Make target
    * - small
-     - 42,237
-     - 13,426.1
-     - 1,326 + 0
-     - +92.4 / +253.8
-     - +84.2 / +24.2
-     - not measured
+     - 42,100
+     - 13,440.7
+     - 1,235 + 0
+     - +98.8 / +255.9
+     - +83.9 / +24.0
+     - 26.7 / 19.2
      - ``make pnr-small``
    * - large at 256 chains
      - 45,971
@@ -717,7 +717,8 @@ Every build was laid out with the constraints of this tree, and every figure
 is met with no timing exception.
 The small build's worst setup path is ``cut_clk_en`` into the CUT's clock
 gates, whose setup takes the tree's insertion delay, and its worst hold path at
-``BC`` is a ``chain_si`` output. Both SRAM BIST builds' worst setup paths start at
+``BC`` runs from ``pwdata`` into the mask table's write data register. Its own
+clock tree has a skew of 26.7 ps at ``WC`` and 19.2 ps at ``BC``. Both SRAM BIST builds' worst setup paths start at
 ``rst_n``, which is timed as data (design review, PT7): in the SoC build
 through its buffer tree and four gates into a port's repair register, and in
 the small build into the fail log's head. Their worst hold paths are outputs (``fail`` in the
@@ -738,10 +739,9 @@ peak of 10.3 GB) and ``make pnr-ssn_small`` on three (1,958 s), beside each
 other, the SRAM BIST layouts and the top-level tests. The small LBIST
 build's come from the flow calls of ``make pnr-small`` and
 ``syn/pnr_report.tcl``, run by stage so that its detailed route did not
-overlap another build's, on eight cores of a machine that also ran the CI
-checks. The flow took 8,514 s, of which the detailed router took 84 minutes
-for four iterations (10,763 violations after the first) with a peak of
-15.5 GB.
+overlap another build's: to global route on two cores (1,901 s), then the
+rest on six (2,419 s, of which the detailed route took 2,260 s for four
+iterations, 13,821 violations after the first, with a peak of 14.9 GB).
 
 The large build's row is the run of ``make pnr-large_256`` with the
 constraints of this tree, on five cores of a machine that also ran the CI

@@ -143,7 +143,7 @@ All figures come from the make target named beside them, on the current tree.
 | Test-plan cover points | 72 of 72 hit | `make test`, then `make coverage` |
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
-| Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 42,237 cells, 13,426.1 um² die, 0 unrouted nets, 0 router DRC violations, 1,326 hold buffers; setup slack +92.4 ps (slow corner) and +253.8 ps (fast), hold slack +84.2 ps (slow) and +24.2 ps (fast) | the flow calls of `make pnr-small`, run by stage (outside CI) |
+| Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 42,100 cells, 13,440.7 um² die, 0 unrouted nets, 0 router DRC violations, 1,235 hold buffers; setup slack +98.8 ps (slow corner) and +255.9 ps (fast), hold slack +83.9 ps (slow) and +24.0 ps (fast); routed clock skew 26.7 ps (slow) and 19.2 ps (fast) | the flow calls of `make pnr-small`, run by stage (outside CI) |
 | Large build at 256 chains laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 45,971 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 3,473 hold buffers; setup slack +107.2 ps (slow corner) and +259.6 ps (fast), hold slack +82.8 ps (slow) and +19.6 ps (fast); routed clock skew 52.2 ps (slow) and 34.6 ps (fast) | `make pnr-large_256` (outside CI) |
 
 The small build is laid out whole. The large build, at 66,287 cells, is past
