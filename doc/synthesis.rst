@@ -119,9 +119,10 @@ makes each check harder: to the budget of every maximum delay, and subtracted
 from every minimum delay. Read with ``report_clock_latency`` from earlier runs
 of ``make pnr-large_256`` and ``make pnr-small``, the routed large build at 256
 chains has a skew of 51.6 ps at the slow corner and 36.6 ps at the fast corner,
-and the small build 30.8 ps and 24.1 ps after global route. The large build's
-layout of this tree has 52.2 ps and 34.6 ps (``report_clock_skew`` on the
-routed layout). A clock gate sits near the root of the
+and the small build 30.8 ps and 24.1 ps after global route. The layouts of
+this tree have 43.4 ps and 35.5 ps in the large build at 256 chains, and
+26.7 ps and 19.2 ps in the small build (``report_clock_skew`` on the routed
+layout). A clock gate sits near the root of the
 CUT's tree and can see the edge up to the whole insertion delay before the
 leaves, so the setup of ``cut_clk_en`` takes 360 ps of insertion delay in
 place of the skew (356.3 ps at the slow corner in the large build at 256
@@ -670,12 +671,12 @@ the flow's reports in ``build/pnr/``.
      - 26.7 / 19.2
      - ``make pnr-small``
    * - large at 256 chains
-     - 45,971
-     - 20,147.5
-     - 3,261 + 212
-     - +107.2 / +259.6
-     - +82.8 / +19.6
-     - 52.2 / 34.6
+     - 46,041
+     - 20,125.1
+     - 3,559 + 146
+     - +91.7 / +252.7
+     - +77.9 / +20.9
+     - 43.4 / 35.5
      - ``make pnr-large_256``
    * - SRAM BIST SoC
      - 33,069
@@ -743,14 +744,16 @@ overlap another build's: to global route on two cores (1,901 s), then the
 rest on six (2,419 s, of which the detailed route took 2,260 s for four
 iterations, 13,821 violations after the first, with a peak of 14.9 GB).
 
-The large build's row is the run of ``make pnr-large_256`` with the
-constraints of this tree, on five cores of a machine that also ran the CI
-checks and other builds. The flow took 11,183 s, of which the detailed route
-stage took 6,819 s (14,406 violations after the first iteration) with a peak
-of 15.7 GB. Every net is routed with no router violation, and setup and
-hold are met at both corners with no timing exception. Its routed clock tree,
-timed with ``report_clock_skew`` on the final layout and its parasitics, has a
-skew of 52.2 ps at ``WC`` and 34.6 ps at ``BC``, inside the 60 ps allowance.
+The large build's row comes from the flow calls of ``make pnr-large_256`` and
+``syn/pnr_report.tcl``, run by stage like the small build's: to global route
+on two cores (1,451 s), then the rest on seven (2,166 s, of which the detailed
+route took 2,019 s for four iterations, 15,392 violations after the first,
+with a peak of 16.9 GB). Every net is routed with no router violation, and
+setup and hold are met at both corners with no timing exception. Its worst
+setup path is ``cut_clk_en`` and its worst hold path at ``BC`` a ``chain_si``
+output. Its routed clock tree, timed with ``report_clock_skew`` on the final
+layout and its parasitics, has a skew of 43.4 ps at ``WC`` and 35.5 ps at
+``BC``, inside the 60 ps allowance.
 Its first run, with the earlier port model (a virtual clock at a fixed latency
 of 200 ps to 370 ps) and a 20 ps hold margin, missed hold at ``BC`` by 23.7 ps
 on output ports, and before the port constraints changed, two runs of this

@@ -144,7 +144,7 @@ All figures come from the make target named beside them, on the current tree.
 | Formal proofs at small sizes (ring never zero, masked chains isolated, single-bit error kept, scan_en and capture timing, abort to idle, start arbitration, mask-table port) | 7 of 7 proved unbounded | `make formal` |
 | Mutants (deliberate one-line RTL faults) | of 30, 27 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 | Small build laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 42,100 cells, 13,440.7 um² die, 0 unrouted nets, 0 router DRC violations, 1,235 hold buffers; setup slack +98.8 ps (slow corner) and +255.9 ps (fast), hold slack +83.9 ps (slow) and +24.0 ps (fast); routed clock skew 26.7 ps (slow) and 19.2 ps (fast) | the flow calls of `make pnr-small`, run by stage (outside CI) |
-| Large build at 256 chains laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 45,971 cells, 20,147.5 um² die, 0 unrouted nets, 0 router DRC violations, 3,473 hold buffers; setup slack +107.2 ps (slow corner) and +259.6 ps (fast), hold slack +82.8 ps (slow) and +19.6 ps (fast); routed clock skew 52.2 ps (slow) and 34.6 ps (fast) | `make pnr-large_256` (outside CI) |
+| Large build at 256 chains laid out at 533 MHz in ASAP7, ports timed from the block's own clock tree | 46,041 cells, 20,125.1 um² die, 0 unrouted nets, 0 router DRC violations, 3,705 hold buffers; setup slack +91.7 ps (slow corner) and +252.7 ps (fast), hold slack +77.9 ps (slow) and +20.9 ps (fast); routed clock skew 43.4 ps (slow) and 35.5 ps (fast) | the flow calls of `make pnr-large_256`, run by stage (outside CI) |
 
 The small build is laid out whole. The large build, at 66,287 cells, is past
 the 40,000 cells at which a layout may run at reduced sizes, so `make pnr` takes
@@ -337,26 +337,29 @@ Version 1.1 adds the SRAM BIST engine (`rlb_mbist_top`) with its SoC build
 (`rtl/mbist/rlb_mbist_soc.f`) and small build (`rtl/mbist/rlb_mbist_small.f`)
 to the LBIST builds of release 1.0. Every feature of its specification is
 built, and each weakness in `doc/known_issues.rst` says why it is neither data
-corruption nor a hang. For this release these were run and pass:
+corruption nor a hang. In both the LBIST block and the SRAM BIST engine an
+abort of a session that the safety manager started or missed ends it with
+`done` and `fail`, so every `sm_start` is answered. On the RTL with that
+change these were run and pass:
 
 - `.ci/run` on a fresh clone with an empty `HOME` (lint, tests, elaboration,
-  coverage, formal proofs and mutants of all three blocks): 872 passed, 0
-  failed, in 22.4 minutes beside a layout run on the same machine;
-- `make synth-mbist_soc` and `make synth-mbist_small`;
+  coverage, formal proofs and mutants of all three blocks): 900 passed, 0
+  failed, in 20.2 minutes beside two layout runs on the same machine;
+- `make synth-mbist_soc`, `make synth-mbist_small`, `make synth-small`, `make
+  synth-large` and `make synth-large_256`;
 - `make gate-test-mbist_soc`, `make gate-test-mbist_small`, `make
-  gate-test-small`, `make gate-test-large_256` and `make gate-flop-compare`;
+  gate-test-small`, `make gate-test-large_256` and `make gate-flop-compare`,
+  each on a fresh netlist;
 - `make pnr-mbist_soc` and `make pnr-mbist_small`, both SRAM BIST builds laid
-  out whole, each with its own clock tree inside the 60 ps skew allowance of
-  its port constraints, and `make pnr-large_256`, the large LBIST build at
-  256 chains.
+  out whole, and the flow calls of `make pnr-small` and `make pnr-large_256`,
+  the small LBIST build and the large one at 256 chains, run by stage, each
+  with its own clock tree inside the 60 ps skew allowance of its port
+  constraints.
 
-The gate-level testbenches were reworked twice after those runs, to share
-their APB tasks and then their APB signals and common control checks. After
-the second rework, `make gate-test-mbist_soc`, `make gate-test-mbist_small`,
-`make gate-test-ssn_soc`, `make gate-test-ssn_small` and `make
-gate-flop-compare` were run on fresh netlists, and `make gate-test-small` and
-`make gate-test-large_256` on the netlists of an earlier synthesis of the
-same RTL. All pass.
+The same `.ci/run` covers the streaming-scan network, whose `shift_en` and
+`capture_en` are timed as clock-gate enables. `make synth-ssn_soc`, `make
+synth-ssn_small`, `make gate-test-ssn_soc`, `make gate-test-ssn_small`, `make
+pnr-ssn_soc` and `make pnr-ssn_small` were run with those constraints and pass.
 
 The streaming-scan network (`rlb_ssn_top`) is in the repository with every
 unit built and every check of a block run, coverage, proofs, gate level and
