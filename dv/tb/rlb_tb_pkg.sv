@@ -177,7 +177,6 @@ package rlb_tb_pkg;
     bit sess_checked;
     bit sess_accepted;
     bit sess_from_sm;
-    bit sess_sm_missed;
     bit sess_aborted;
     longint sess_r;
     longint sess_b;
@@ -610,7 +609,6 @@ package rlb_tb_pkg;
       sess_checked = 0;
       sess_accepted = 0;
       sess_from_sm = (outcome & ARB_FROM_SM) != 0;
-      sess_sm_missed = 0;
       sess_aborted = 0;
       sess_r = c - 1;
       sess_b = c + 3;
@@ -622,7 +620,6 @@ package rlb_tb_pkg;
 
     function void ignore_start(longint c, bit missed_sm);
       starts_ignored++;
-      if (missed_sm) sess_sm_missed = 1;
       note($sformatf("start ignored in arbitration cycle %0d%s", c,
                      missed_sm ? " (sm_start missed)" : ""));
     endfunction
@@ -696,8 +693,9 @@ package rlb_tb_pkg;
 
       // Give session control the signature comparison in E, before it steps
       if (sess_valid && sess_checked && sess_accepted && c == sess_e) begin
+        int match = rlb_model_expect_pass(0);
         final_signature = 64'(rlb_model_signature());
-        rlb_model_ctrl_set_match(rlb_model_expect_pass(0));
+        rlb_model_ctrl_set_match(match);
         if (!sess_aborted) begin
           // The cycle in which the zero guard shows is not specified, so it is checked from E on
           if (rlb_model_zero_guard() != 0) begin
@@ -705,7 +703,7 @@ package rlb_tb_pkg;
             events[IRQ_ZERO_GUARD] = 1;
           end
           note($sformatf("session end, signature 0x%016h, golden %s", final_signature,
-                         (rlb_model_expect_pass(0) != 0) ? "equal" : "other"));
+                         (match != 0) ? "equal" : "other"));
         end
       end
       if (sess_valid && sess_aborted && c == sess_q + 3) begin
